@@ -1,0 +1,774 @@
+Cavy-GW interface specification
+===============================
+
+Cavy-GW forwards Ethernet frames between four Ethernet ports and CAN PDUs
+between 16 CAN FD buses and the Ethernet ports. Every Ethernet frame and
+every CAN PDU forms one key. The key selects a route, the route's action
+decides the destinations and the rewrite, and the frame is sent on each
+destination. CAN PDUs cross Ethernet in the tunnel format defined below.
+This document gives everything that is seen at the block's ports and
+registers.
+
+Ports 0 to 15 are the CAN buses and ports 16 to 19 are Ethernet ports 0 to
+3. A destination bitmap uses the same numbering.
+
+Ports
+-----
+
+Every signal is synchronous to ``clk``. Per-bus CAN signals are packed
+vectors, bus ``b`` in bits ``[b*W +: W]``.
+
+.. list-table:: Clock, reset, time and interrupt
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``clk``
+     - in
+     - 1
+     - core clock, 600 MHz in the reference flow
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous reset, active low, released synchronously inside
+   * - ``time_ns``
+     - in
+     - 64
+     - current time in nanoseconds
+   * - ``time_frac``
+     - in
+     - 16
+     - fraction of a nanosecond
+   * - ``time_step``
+     - in
+     - 1
+     - high for one cycle when the time base was resynchronized
+   * - ``irq``
+     - out
+     - 1
+     - interrupt, level, active high
+
+.. list-table:: Ethernet port ``p`` (0 to 3), AXI4-Stream
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``ethp_rx_tdata``, ``ethp_rx_tkeep``
+     - in
+     - 64, 8
+     - received frame bytes, byte ``i`` of a beat in bits ``[8i+7:8i]``
+   * - ``ethp_rx_tvalid``, ``ethp_rx_tready``
+     - in, out
+     - 1, 1
+     - handshake
+   * - ``ethp_rx_tlast``, ``ethp_rx_tuser``
+     - in
+     - 1, 1
+     - last beat of a frame, and on the last beat the error flag
+   * - ``ethp_tx_tdata``, ``ethp_tx_tkeep``
+     - out
+     - 64, 8
+     - transmitted frame bytes
+   * - ``ethp_tx_tvalid``, ``ethp_tx_tready``
+     - out, in
+     - 1, 1
+     - handshake
+   * - ``ethp_tx_tlast``, ``ethp_tx_tuser``
+     - out
+     - 1, 1
+     - last beat, and on the last beat an error flag
+
+.. list-table:: CAN buses, 16 of each
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width per bus
+     - meaning
+   * - ``can_rx_valid``, ``can_rx_ready``
+     - in, out
+     - 1, 1
+     - handshake of one data beat
+   * - ``can_rx_data``
+     - in
+     - 64
+     - eight data bytes, byte ``i`` in bits ``[8i+7:8i]``
+   * - ``can_rx_last``
+     - in
+     - 1
+     - last beat of a frame
+   * - ``can_rx_id``, ``can_rx_ide``
+     - in
+     - 29, 1
+     - identifier (11 bits in ``[10:0]`` when IDE is low) and IDE
+   * - ``can_rx_fdf``, ``can_rx_brs``, ``can_rx_esi``
+     - in
+     - 1 each
+     - FD format, bit-rate switch and error state indicator
+   * - ``can_rx_dlc``
+     - in
+     - 4
+     - data length code
+   * - ``can_rx_stamp``
+     - in
+     - 64
+     - start-of-frame time in nanoseconds
+   * - ``can_tx_valid``, ``can_tx_ready``
+     - out, in
+     - 1, 1
+     - handshake of one data beat
+   * - ``can_tx_data``, ``can_tx_last``
+     - out
+     - 64, 1
+     - data beat and last beat
+   * - ``can_tx_error``
+     - out
+     - 1
+     - on the last beat, the frame must be discarded
+   * - ``can_tx_id``, ``can_tx_ide``, ``can_tx_fdf``, ``can_tx_brs``,
+       ``can_tx_esi``, ``can_tx_dlc``
+     - out
+     - 29, 1, 1, 1, 1, 4
+     - frame header, held on every beat of the frame
+
+.. list-table:: APB4 register port
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+   * - ``apb_psel``, ``apb_penable``, ``apb_pwrite``
+     - in
+     - 1 each
+   * - ``apb_paddr``
+     - in
+     - 16
+   * - ``apb_pwdata``, ``apb_pstrb``, ``apb_pprot``
+     - in
+     - 32, 4, 3
+   * - ``apb_pready``, ``apb_prdata``, ``apb_pslverr``
+     - out
+     - 1, 32, 1
+
+Ethernet streams
+~~~~~~~~~~~~~~~~
+
+A frame is carried without its FCS. The MAC checks the FCS and sets
+``tuser`` on the last beat of a frame that failed it or had any other
+receive error. ``tkeep`` is all ones on every beat but the last, whose
+valid bytes are contiguous from byte 0. A receive port takes one beat per
+cycle. Its MAC delivers at most one beat every three cycles, and ``tready``
+is low only during reset and initialization. On transmit the block pads a
+frame shorter than 60 bytes with zero bytes to 60, sets ``tuser`` low, and
+the MAC appends the FCS.
+
+CAN frame ports
+~~~~~~~~~~~~~~~
+
+A CAN frame is carried as ``max(1, ceil(n/8))`` beats, where ``n`` is the
+data length. The header signals are sampled with the first beat of a frame,
+and data bytes beyond ``n`` are ignored. A received frame whose number of
+beats differs from this is dropped as an RX error. The data length code
+gives the length in the usual way: codes 0 to 8 are 0 to 8 bytes, and for
+an FD frame codes 9 to 15 are 12, 16, 20, 24, 32, 48 and 64 bytes. A
+classical frame with a code above 8 has 8 bytes. Remote frames are not
+carried. ``can_rx_ready`` of one bus can be low while the adapter takes a
+frame from another bus, and the controller holds its beat meanwhile.
+
+On transmit the header is held on every beat of a frame, the data length
+code is the smallest whose length equals the PDU's length, and data bytes
+beyond the length are zero.
+
+Time and stamps
+~~~~~~~~~~~~~~~
+
+Every frame and PDU carries two stamps. The start stamp is ``time_ns`` in
+the cycle the frame's first beat was accepted (for a CAN frame, its
+``can_rx_stamp``). The end stamp is ``time_ns`` in the cycle its last beat
+was accepted. The PDUs of a tunnel frame take the frame's stamps. A 2-bit
+step epoch counts ``time_step`` pulses and is kept with each stamp.
+
+Formats
+-------
+
+Ethernet frames
+~~~~~~~~~~~~~~~
+
+An Ethernet frame is Ethernet II: destination and source address, up to
+two VLAN tags (TPID 0x8100 or 0x88A8), then the EtherType. The outer VLAN
+ID is that of the first tag, or zero for an untagged frame. A frame is
+IPv4 UDP when its EtherType is 0x0800, the IP version is 4, the header
+length is 5 or more words, the more-fragments flag and the fragment offset
+are zero, and the protocol is 17.
+
+A frame shorter than 60 bytes or longer than 1,536 bytes is dropped as
+length. A frame with ``tuser`` set is dropped as RX error.
+
+Tunnel frames
+~~~~~~~~~~~~~
+
+A received frame is a tunnel frame when ``TUN_CTRL.ETYPE_EN`` is set and
+its EtherType equals ``TUN_CFG.ETYPE`` (EtherType encapsulation), or when
+``TUN_CTRL.UDP_EN`` is set and it is IPv4 UDP with the destination port
+``TUN_CFG.UDP_PORT`` (UDP encapsulation). The tunnel payload follows the
+EtherType or the UDP header:
+
+.. list-table:: Tunnel payload, all fields big-endian
+   :header-rows: 1
+
+   * - bytes
+     - field
+   * - 1
+     - PDU count, 1 to 32
+   * - per PDU, 1
+     - bus number, 0 to 15
+   * - per PDU, 4
+     - identifier, IDE in bit 31, the identifier in bits 28 to 0
+   * - per PDU, 1
+     - flags: FDF in bit 0, BRS in bit 1, ESI in bit 2
+   * - per PDU, 1
+     - data length in bytes
+   * - per PDU, 4
+     - time stamp, low 32 bits of nanoseconds
+   * - per PDU, length
+     - data
+
+The PDUs follow each other without gaps. Bytes after the last PDU up to the
+frame's end are pad and are ignored. The format check fails for a count of
+0 or above 32, a bus number above 15, a length that is not a valid CAN
+length for the flags (0 to 8 for a classical PDU, one of 0 to 8, 12, 16,
+20, 24, 32, 48 or 64 for an FD PDU), a PDU that runs past the frame's end,
+or, in UDP encapsulation, a wrong IPv4 header checksum. When it fails, every
+PDU of the frame is dropped as tunnel format. A tunnel frame forms keys
+only for its PDUs.
+
+Keys
+----
+
+A key is 41 bits.
+
+.. list-table:: Key layout
+   :header-rows: 1
+
+   * - bits
+     - CAN PDU (type 0)
+     - Ethernet (type 1)
+     - UDP (type 2)
+   * - 40:39
+     - 0
+     - 1
+     - 2
+   * - 38:34
+     - source port
+     - source port
+     - source port
+   * - 33:30
+     - bus number
+     - 0
+     - 0
+   * - 29
+     - IDE
+     - 0
+     - 0
+   * - 28:16
+     - identifier bits 28 to 16
+     - 0 in 28, VLAN ID in 27:16
+     - 0 in 28, VLAN ID in 27:16
+   * - 15:0
+     - identifier bits 15 to 0
+     - EtherType
+     - UDP destination port
+
+A native CAN frame has source port ``b`` (its bus) and bus number 0. A
+tunnel PDU has source port ``16 + p`` (its Ethernet port) and the bus
+number from its header. An IPv4 UDP frame that is not a tunnel frame forms a
+UDP key, and any other Ethernet frame an Ethernet key.
+
+Lookup
+------
+
+Exact table
+~~~~~~~~~~~
+
+The exact table has two ways of 2,048 rows, with two entries per row. A key
+can sit in four slots: way 0 at row ``h0(key)`` and way 1 at row
+``h1(key)``, slot 0 or 1 in each. An exact table index is ``way * 4096 +
+slot * 2048 + row``. Software places each entry and moves entries between
+slots when a row is full.
+
+``h0`` and ``h1`` are CRC-16 remainders over the 41 key bits, most
+significant bit first, without reflection or final XOR, taking the low 11
+bits. ``h0`` uses polynomial 0x1021 with initial value 0xFFFF, and ``h1``
+uses polynomial 0x8005 with initial value 0. For each key bit from 40 down
+to 0, the feedback is the CRC's bit 15 XOR the key bit, the CRC shifts left
+by one, and the polynomial is XORed in when the feedback is one.
+
+Ternary table and defaults
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ternary table has 64 entries of value, mask and action. A key matches
+when it equals the value in every bit whose mask bit is one. The type and
+source bits are always compared, whatever the mask. Among matching entries
+the lowest index wins.
+
+There are 24 default actions: index ``s`` for source port ``s`` (0 to 19),
+and index ``20 + p`` for tunnel PDUs from Ethernet port ``p``.
+
+Priority
+~~~~~~~~
+
+A valid exact entry with an equal key wins. Otherwise the lowest matching
+valid ternary entry applies, otherwise the source's default action when it
+is valid. Otherwise the key has no route.
+
+Actions
+-------
+
+.. list-table:: Action layout (121 bits)
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - 19:0
+     - DEST
+     - destination bitmap over the 20 ports
+   * - 20
+     - CAN_ID_EN
+     - rewrite the CAN identifier and IDE
+   * - 49:21
+     - CAN_ID
+     - new identifier
+   * - 50
+     - CAN_IDE
+     - new IDE
+   * - 52:51
+     - VLAN_OP
+     - 0 keep, 1 set, 2 remove, 3 keep
+   * - 64:53
+     - VID
+     - VLAN ID for set
+   * - 67:65
+     - PCP
+     - priority for set
+   * - 71:68
+     - RATE_PROF
+     - rate profile, 0 to 15
+   * - 75:72
+     - SEC_PROF
+     - security profile, 0 is unsecured
+   * - 81:76
+     - KEY_IDX
+     - MAC key, 0 to 63
+   * - 97:82
+     - DATA_ID
+     - data ID of the MAC
+   * - 98
+     - DELAYED
+     - fixed-delay release
+   * - 101:99
+     - DELAY_CLASS
+     - delay class, 0 to 7
+   * - 103:102
+     - ETH_CLASS
+     - Ethernet class queue, 3 is the highest priority
+   * - 116:104
+     - STATE_IDX
+     - route state index, 0 to 4,183
+   * - 120:117
+     - GEN
+     - route generation
+
+A table entry (exact slot) is 163 bits: bit 0 valid, bits 41 to 1 the key,
+bits 162 to 42 the action.
+
+Forwarding
+----------
+
+The destination set is the action's bitmap. For a frame with an Ethernet or
+UDP key the CAN bits 15 to 0 are ignored. A frame whose destination set is
+empty is dropped as no route. An accepted frame is sent once on each
+destination:
+
+.. list-table::
+   :header-rows: 1
+
+   * - what
+     - to an Ethernet port
+     - to a CAN bus
+   * - Ethernet frame
+     - the frame with the VLAN operation applied
+     - never
+   * - CAN PDU (native or tunnel)
+     - inside a tunnel frame of that port
+     - a CAN frame
+
+The VLAN operation acts on the outer tag. Set replaces the PCP and VLAN ID
+of a tagged frame (TPID and DEI unchanged) or inserts a tag (TPID 0x8100,
+DEI 0) after the source address of an untagged frame. Remove deletes the
+outer tag of a tagged frame and leaves an untagged frame unchanged.
+
+A CAN PDU is sent with the action's identifier and IDE when CAN_ID_EN is
+set, else with its own, and with its own flags, length and data, both on a
+CAN bus and inside a tunnel frame. Inside a tunnel frame its bus number is
+its native bus, or the bus number it arrived with from a tunnel, and its
+time stamp is the low 32 bits of its native start-of-frame stamp, or the
+stamp it arrived with from a tunnel.
+
+Security profile, rate profile and fixed-delay release are part of the
+action. Their checks are described in the sections on MAC verification,
+rate enforcement and release.
+
+Egress
+------
+
+CAN transmit queues
+~~~~~~~~~~~~~~~~~~~
+
+Each bus has a queue of 32 frames, sent lowest priority value first and in
+arrival order among equal values. The priority value is 30 bits: a standard
+frame has ``{id[10:0], 0, 18'b0}`` and an extended frame ``{id[28:18], 1,
+id[17:0]}``, which is the bus arbitration order. A frame that finds the
+queue full is dropped for that bus as egress full.
+
+Ethernet transmit queues
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each Ethernet port has four class queues of 32 frames, served by strict
+priority with class 3 first, and in arrival order within a class. A frame
+that finds its queue full is dropped for that port as egress full. The
+port is paced to ``PORT_SPEED`` Gb/s: a frame of ``L`` bytes as sent
+(after padding) occupies ``(L + 24) * 8 / PORT_SPEED`` ns, counting the FCS
+and 20 bytes of preamble and gap, and the next frame does not start earlier.
+
+Tunnel packing
+~~~~~~~~~~~~~~
+
+CAN PDUs sent to Ethernet port ``p`` are collected by that port's packer in
+the order they reach it. When ``TUN_CTRL.PACK[p]`` is set, the open frame
+is closed when the next PDU would take the frame past 32 PDUs or its
+Ethernet payload past 1,500 bytes (the payload is the tunnel payload, plus
+28 bytes of IPv4 and UDP header in UDP encapsulation), when ``TUN_FLUSH``
+nanoseconds have passed since its first PDU, or at a time step. When packing
+is off, every PDU is sent in a frame of its own. A closed frame enters class
+queue ``TPL_CTRL.CLASS``. A frame that finds that queue full is dropped,
+which counts one egress-full drop for each of its PDUs.
+
+The tunnel frame is built from the port's template: destination and source
+address, a VLAN tag (TPID 0x8100, ``TPL_VLAN``) when ``TPL_CTRL.VLAN`` is
+set, then either the EtherType ``TUN_CFG.ETYPE`` and the tunnel payload, or
+EtherType 0x0800, an IPv4 header, a UDP header and the tunnel payload. The
+IPv4 header has version 4, header length 5, ``TPL_IP.TOS``, the total
+length, identification 0, flags and fragment offset 0, ``TPL_IP.TTL``,
+protocol 17, the header checksum, ``TPL_IP_SRC`` and ``TPL_IP_DST``. The UDP
+header has source port ``TPL_UDP.SPORT``, destination port
+``TUN_CFG.UDP_PORT``, the UDP length and checksum 0. Frames shorter than 60
+bytes are padded.
+
+Outcomes and drop reasons
+-------------------------
+
+Every frame or PDU that forms a key gets exactly one outcome, accepted or
+dropped with one reason. Frames that form no key are dropped at ingress with
+a reason. A frame dropped for one destination at a full queue is a transmit
+drop of that destination, not a second outcome.
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - reason
+     - cause
+   * - 1
+     - no route
+     - no entry, or an empty destination set
+   * - 2
+     - rate
+     - the route's rate profile refused it
+   * - 3
+     - MAC
+     - the MAC of a secured PDU did not verify
+   * - 4
+     - freshness
+     - the freshness value is outside the acceptance window
+   * - 5
+     - route replaced
+     - the route's generation changed while the PDU was in flight
+   * - 6
+     - RX error
+     - error flag on the last beat, or a CAN frame with a wrong beat count
+   * - 7
+     - tunnel format
+     - the tunnel format check failed
+   * - 8
+     - length
+     - an Ethernet frame shorter than 60 or longer than 1,536 bytes
+   * - 9
+     - secured PDU too short
+     - shorter than its freshness and MAC bytes
+   * - 10
+     - invalid key
+     - the MAC key is not loaded
+   * - 11
+     - buffer full
+     - no free cell to store the frame
+   * - 12
+     - reorder queue full
+     - no reorder entry for the key
+   * - 13
+     - egress full
+     - a destination queue was full (transmit drop)
+
+Until the MAC unit is built, a PDU whose action names a security profile
+other than zero is dropped as MAC.
+
+Registers
+---------
+
+Registers are 32 bits wide at byte addresses. ``pready`` is high in every
+access phase. An access to an address not listed here returns zero with
+``pslverr`` set. Writes to read-only registers are ignored. Byte strobes are
+honored on read-write registers.
+
+.. list-table:: Register map
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x0000
+     - ID
+     - RO
+     - 0x43565947
+     -
+   * - 0x0004
+     - VERSION
+     - RO
+     - 0x00010000
+     -
+   * - 0x0008
+     - STATUS
+     - RO
+     - 0
+     - 0 INIT_DONE, 1 CMD_BUSY, 2 CMD_VALID, 3 ST_BUSY
+   * - 0x000C
+     - FREE_CELLS
+     - RO
+     - 0
+     - 12:0 cells on the free list
+   * - 0x0010
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - 2 CMD_DONE
+   * - 0x0014
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - same bits as IRQ_STATUS
+   * - 0x0020
+     - TUN_CFG
+     - RW
+     - 0xC00088B5
+     - 15:0 ETYPE, 31:16 UDP_PORT
+   * - 0x0024
+     - TUN_FLUSH
+     - RW
+     - 10000
+     - flush timeout in ns
+   * - 0x0028
+     - TUN_CTRL
+     - RW
+     - 0
+     - 3:0 PACK per Ethernet port, 8 ETYPE_EN, 9 UDP_EN
+   * - 0x0100 + 0x40 p
+     - PORT_SPEED
+     - RW
+     - 10
+     - 3:0 Gb/s, 1 to 10, where 0 and values above 10 mean 10
+   * - 0x0104 + 0x40 p
+     - TPL_CTRL
+     - RW
+     - 0
+     - 0 UDP, 1 VLAN, 3:2 CLASS
+   * - 0x0108 + 0x40 p
+     - TPL_DMAC_LO
+     - RW
+     - 0
+     - destination address bits 31:0
+   * - 0x010C + 0x40 p
+     - TPL_DMAC_HI
+     - RW
+     - 0
+     - destination address bits 47:32
+   * - 0x0110 + 0x40 p
+     - TPL_SMAC_LO
+     - RW
+     - 0
+     - source address bits 31:0
+   * - 0x0114 + 0x40 p
+     - TPL_SMAC_HI
+     - RW
+     - 0
+     - source address bits 47:32
+   * - 0x0118 + 0x40 p
+     - TPL_VLAN
+     - RW
+     - 0
+     - 11:0 VID, 14:12 PCP
+   * - 0x011C + 0x40 p
+     - TPL_IP_SRC
+     - RW
+     - 0
+     - IPv4 source address
+   * - 0x0120 + 0x40 p
+     - TPL_IP_DST
+     - RW
+     - 0
+     - IPv4 destination address
+   * - 0x0124 + 0x40 p
+     - TPL_UDP
+     - RW
+     - 0
+     - 15:0 SPORT
+   * - 0x0128 + 0x40 p
+     - TPL_IP
+     - RW
+     - 0x40
+     - 7:0 TTL, 15:8 TOS
+   * - 0x0200
+     - TBL_CMD
+     - RW
+     - 0
+     - 1:0 OP, 5:4 TGT, 28:16 INDEX
+   * - 0x0210, 0x0214
+     - TBL_KEY0, TBL_KEY1
+     - RW
+     - 0
+     - key bits 31:0 and 40:32
+   * - 0x0218, 0x021C
+     - TBL_MASK0, TBL_MASK1
+     - RW
+     - 0
+     - ternary mask bits 31:0 and 40:32
+   * - 0x0220 to 0x022C
+     - TBL_ACT0 to TBL_ACT3
+     - RW
+     - 0
+     - action bits 31:0, 63:32, 95:64, 120:96
+   * - 0x0230
+     - TBL_HASH
+     - RO
+     - 
+     - 10:0 h0 and 26:16 h1 of TBL_KEY
+   * - 0x0240
+     - ST_CMD
+     - RW
+     - 0
+     - 1:0 OP, 28:16 INDEX
+   * - 0x0250, 0x0254
+     - ST_FRESH0, ST_FRESH1
+     - RW
+     - 0
+     - freshness bits 31:0 and 63:32
+   * - 0x0258, 0x025C
+     - ST_TIME0, ST_TIME1
+     - RW
+     - 0
+     - rate time bits 31:0 and 63:32
+   * - 0x0260
+     - ST_GEN
+     - RO
+     - 0
+     - 3:0 generation read back
+   * - 0x0400 + 4 r
+     - DROP_CNT
+     - RO
+     - 0
+     - drops with reason ``r`` (1 to 13)
+   * - 0x0480 + 4 e
+     - TXDROP_CNT
+     - RO
+     - 0
+     - transmit drops of egress ``e`` (0 to 19)
+   * - 0x04F0
+     - ACCEPT_CNT
+     - RO
+     - 0
+     - accepted outcomes
+
+Addresses and MAC addresses in template registers are numbers whose most
+significant byte is sent first. Counters wrap at 2^32.
+
+Table commands
+~~~~~~~~~~~~~~
+
+A write to ``TBL_CMD`` starts a command: OP 1 writes, 2 reads, 3
+invalidates; TGT 0 is the exact table, 1 the ternary table and 2 the
+defaults; INDEX is the exact index (0 to 8,191), the ternary index (0 to 63)
+or the default index (0 to 23). A write stores ``TBL_KEY``, ``TBL_MASK``
+(ternary only) and ``TBL_ACT`` as a valid entry. A read loads the entry into
+``TBL_KEY``, ``TBL_MASK`` and ``TBL_ACT`` and its valid bit into
+``STATUS.CMD_VALID``. ``STATUS.CMD_BUSY`` is high until the command has
+finished, and then ``IRQ_STATUS.CMD_DONE`` is set. A write to ``TBL_CMD``
+or ``ST_CMD`` while either command is busy, or before ``STATUS.INIT_DONE``,
+gets ``pslverr`` and is ignored. The hardware does not check that an exact
+entry's key hashes to its row.
+
+A key that reaches the lookup after a command has finished sees its result.
+A key in flight while the command runs sees the entry wholly old or wholly
+new. The lookup pauses for one cycle for each exact table command.
+
+State commands
+~~~~~~~~~~~~~~
+
+A write to ``ST_CMD`` starts a state command for state index INDEX. OP 1
+(init) increments the stored route generation and sets the freshness and
+rate time to ``ST_FRESH`` and ``ST_TIME``. OP 2 (read) loads the stored
+freshness, rate time and generation into ``ST_FRESH``, ``ST_TIME`` and
+``ST_GEN``. ``STATUS.ST_BUSY`` is high until it has finished, and then
+``IRQ_STATUS.CMD_DONE`` is set. A state command takes effect between two
+commits, so every PDU committed after it sees its result.
+
+Installing a route runs an init command for its state index, reads the new
+generation back, and writes the table entry with that generation. A PDU
+still in flight with the old generation is then dropped as route replaced.
+Moving an entry between slots, or rewriting it without an init, keeps its
+state.
+
+Order
+-----
+
+Keys of one ingress channel (one Ethernet port, or all CAN buses together)
+are committed in arrival order. Commits of the five channels interleave in
+an order the specification leaves free.
+
+A frame sent to several destinations is handled by each independently, in
+an order the specification leaves free. On one Ethernet port, frames of one
+class leave in commit order. On a CAN bus, frames leave in priority order
+as far as they wait in the queue together.
+
+Reset and initialization
+------------------------
+
+``rst_n`` resets the whole block. During reset every ``tready`` and
+``can_rx_ready`` is low, every ``tvalid`` and ``can_tx_valid`` is low, and
+registers return to their reset values. After reset the block initializes
+its tables, state and buffer (about 4,200 cycles) and then sets
+``STATUS.INIT_DONE``. Registers other than the commands work from the first
+cycle after reset. Receive ports accept beats from the cycle after
+``INIT_DONE`` is set.
+
+A reset can cut a frame in both directions. After initialization each
+Ethernet receive port and each CAN bus discards beats up to and including
+the first last beat, because a stream has no start marker, so the first
+frame received after a reset can be lost. Before its first frame, each
+Ethernet transmit port sends one beat with ``tkeep`` 0x01, ``tlast`` and
+``tuser`` set, and each CAN bus one beat with ``can_tx_last`` and
+``can_tx_error`` set, which closes a frame the reset cut.
