@@ -1,0 +1,236 @@
+"""Reference model of the order-and-state unit, written from the commit rules."""
+
+from dataclasses import dataclass, field
+
+NUM_CHAN = 5
+CHAN_CAN = 4
+NUM_CAN = 16
+NUM_PORT = 20
+ROQ_DEPTH = [64, 64, 64, 64, 32]
+ROQ_IDX_W = 6
+
+KEY_W = 41
+KEY_SRC_LSB = 34
+KEY_TYPE_LSB = 39
+TYPE_CAN = 0
+TYPE_ETH = 1
+TYPE_UDP = 2
+
+STAMP_W = 66
+CELL_IDX_W = 12
+LEN_W = 11
+REASON_W = 4
+PORT_W = 5
+ACT_W = 121
+TAG_W = 9
+
+HIT_NONE = 0
+HIT_EXACT = 1
+HIT_TERN = 2
+HIT_DEFAULT = 3
+
+RSN_NONE = 0
+RSN_NO_ROUTE = 1
+RSN_MAC = 3
+RSN_REPLACED = 5
+RSN_RX_ERROR = 6
+RSN_TUN_FORMAT = 7
+RSN_LENGTH = 8
+RSN_BUF_FULL = 11
+RSN_ROQ_FULL = 12
+
+NUM_STATE = 4184
+STATE_IDX_W = 13
+GEN_W = 4
+FRESH_W = 64
+TIME_W = 64
+
+ST_OP_INIT = 1
+ST_OP_READ = 2
+
+KIND_ETH = 0
+KIND_PDU = 1
+
+# action fields: name -> (lsb, width)
+ACTION_FIELDS = {
+    "dest": (0, 20),
+    "can_id_en": (20, 1),
+    "can_id": (21, 29),
+    "can_ide": (50, 1),
+    "vlan_op": (51, 2),
+    "vid": (53, 12),
+    "pcp": (65, 3),
+    "rate_prof": (68, 4),
+    "sec_prof": (72, 4),
+    "key_idx": (76, 6),
+    "data_id": (82, 16),
+    "delayed": (98, 1),
+    "delay_class": (99, 3),
+    "eth_class": (102, 2),
+    "state_idx": (104, 13),
+    "gen": (117, 4),
+}
+
+# enqueue entry fields: name -> (lsb, width)
+ENQ_FIELDS = {
+    "handle": (0, 12),
+    "kind": (12, 1),
+    "len": (13, 11),
+    "ide": (24, 1),
+    "id": (25, 29),
+    "vlan_op": (54, 2),
+    "vid": (56, 12),
+    "pcp": (68, 3),
+    "eth_class": (71, 2),
+    "source": (73, 5),
+}
+
+CAN_PORT_MASK = (1 << NUM_CAN) - 1
+PORT_MASK = (1 << NUM_PORT) - 1
+
+
+def bits(value, lsb, width):
+    return (value >> lsb) & ((1 << width) - 1)
+
+
+def pack(fields, layout):
+    word = 0
+    for name, value in fields.items():
+        lsb, width = layout[name]
+        assert 0 <= value < (1 << width), f"{name}={value} does not fit {width} bits"
+        word |= value << lsb
+    return word
+
+
+def unpack(word, layout):
+    return {name: bits(word, lsb, width) for name, (lsb, width) in layout.items()}
+
+
+def make_key(key_type, source, low_bits):
+    assert 0 <= low_bits < (1 << 34)
+    return (key_type << KEY_TYPE_LSB) | (source << KEY_SRC_LSB) | low_bits
+
+
+def key_type(key):
+    return bits(key, KEY_TYPE_LSB, 2)
+
+
+def key_source(key):
+    return bits(key, KEY_SRC_LSB, PORT_W)
+
+
+def channel_of_source(source):
+    return CHAN_CAN if source < NUM_CAN else source - NUM_CAN
+
+
+@dataclass
+class Entry:
+    """One reorder entry as the ingress built it, plus its lookup result."""
+
+    chan: int
+    index: int
+    key: int
+    pdu: tuple = None  # (handle_valid, handle, length, reason)
+    end: tuple = None  # (reason, stamp)
+    hit: int = None
+    action: int = None
+    last_input: int = 0  # cycle of the latest of its messages and result
+
+    def complete(self):
+        return self.pdu is not None and self.end is not None and self.hit is not None
+
+
+@dataclass
+class Outcome:
+    accept: bool
+    reason: int
+    source: int
+    state_idx: int
+    dest: int = 0
+    entry: int = 0
+    delayed: int = 0
+    delay_class: int = 0
+    stamp: int = 0
+    ref: tuple = None  # (handle, count) when a handle was stored
+
+
+@dataclass
+class StateModel:
+    """Route state as a plain array, updated in commit order."""
+
+    rows: dict = field(default_factory=dict)
+
+    def get(self, index):
+        return self.rows.get(index, (0, 0, 0))
+
+    def init(self, index, fresh, rate_time):
+        _, _, gen = self.get(index)
+        self.rows[index] = (fresh, rate_time, (gen + 1) % (1 << GEN_W))
+
+    def gen(self, index):
+        return self.get(index)[2]
+
+
+def ingress_reason(entry):
+    pdu_reason = entry.pdu[3]
+    return pdu_reason if pdu_reason != RSN_NONE else entry.end[0]
+
+
+def commit(entry, state):
+    """Outcome of one entry at its commit, against the route state as it is then."""
+    handle_valid, handle, length, _ = entry.pdu
+    action = unpack(entry.action, ACTION_FIELDS)
+    ktype = key_type(entry.key)
+    source = key_source(entry.key)
+    hit = entry.hit != HIT_NONE
+    state_idx = action["state_idx"] if hit else 0
+
+    dest = action["dest"]
+    if ktype in (TYPE_ETH, TYPE_UDP):
+        dest &= PORT_MASK & ~CAN_PORT_MASK
+
+    reason = ingress_reason(entry)
+    if reason == RSN_NONE and not hit:
+        reason = RSN_NO_ROUTE
+    if reason == RSN_NONE and action["gen"] != state.gen(action["state_idx"]):
+        reason = RSN_REPLACED
+    if reason == RSN_NONE and dest == 0:
+        reason = RSN_NO_ROUTE
+    if reason == RSN_NONE and ktype == TYPE_CAN and action["sec_prof"] != 0:
+        reason = RSN_MAC
+    accept = reason == RSN_NONE
+
+    if action["can_id_en"]:
+        ide, ident = action["can_ide"], action["can_id"]
+    else:
+        ide, ident = bits(entry.key, 29, 1), bits(entry.key, 0, 29)
+    enq = pack(
+        {
+            "handle": handle,
+            "kind": KIND_PDU if ktype == TYPE_CAN else KIND_ETH,
+            "len": length,
+            "ide": ide,
+            "id": ident,
+            "vlan_op": action["vlan_op"],
+            "vid": action["vid"],
+            "pcp": action["pcp"],
+            "eth_class": action["eth_class"],
+            "source": source,
+        },
+        ENQ_FIELDS,
+    )
+    ref = None
+    if handle_valid:
+        ref = (handle, bin(dest).count("1") if accept else 0)
+    return Outcome(
+        accept=accept,
+        reason=reason,
+        source=source,
+        state_idx=state_idx,
+        dest=dest,
+        entry=enq,
+        delayed=action["delayed"],
+        delay_class=action["delay_class"],
+        stamp=entry.end[1],
+        ref=ref,
+    )

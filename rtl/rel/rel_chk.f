@@ -1,0 +1,1 @@
+rtl/rel/cvy_rel_chk.sv

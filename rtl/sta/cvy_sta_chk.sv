@@ -1,0 +1,263 @@
+module cvy_sta_chk (
+    clk,
+    rst_n,
+    sta_init_done,
+    ing_key_valid,
+    sta_room,
+    sta_lk_valid,
+    lkp_lk_ready,
+    sta_lk_key,
+    sta_lk_tag,
+    lkp_rsp_valid,
+    lkp_rsp_tag,
+    csr_st_valid,
+    sta_st_ready,
+    csr_st_op,
+    csr_st_index,
+    csr_st_fresh,
+    csr_st_rate_time,
+    sta_st_done,
+    sta_ref_valid,
+    sta_ref_count,
+    sta_out_valid,
+    sta_out_dest,
+    sta_out_entry,
+    sta_ev_valid,
+    sta_ev_accept,
+    sta_ev_reason,
+    cmt_grant,
+    head_entry
+);
+
+  `include "cvy_defs.vh"
+
+  // commit grant to outcome ports
+  localparam COMMIT_LATENCY = 6;
+
+  input wire clk;
+  input wire rst_n;
+  input wire sta_init_done;
+  input wire [NUM_CHAN-1:0] ing_key_valid;
+  input wire [NUM_CHAN-1:0] sta_room;
+  input wire sta_lk_valid;
+  input wire lkp_lk_ready;
+  input wire [KEY_W-1:0] sta_lk_key;
+  input wire [TAG_W-1:0] sta_lk_tag;
+  input wire lkp_rsp_valid;
+  input wire [TAG_W-1:0] lkp_rsp_tag;
+  input wire csr_st_valid;
+  input wire sta_st_ready;
+  input wire [ST_OP_W-1:0] csr_st_op;
+  input wire [STATE_IDX_W-1:0] csr_st_index;
+  input wire [FRESH_W-1:0] csr_st_fresh;
+  input wire [RATE_TIME_W-1:0] csr_st_rate_time;
+  input wire sta_st_done;
+  input wire sta_ref_valid;
+  input wire [PORT_W-1:0] sta_ref_count;
+  input wire sta_out_valid;
+  input wire [NUM_PORT-1:0] sta_out_dest;
+  input wire [ENQ_W-1:0] sta_out_entry;
+  input wire sta_ev_valid;
+  input wire sta_ev_accept;
+  input wire [REASON_W-1:0] sta_ev_reason;
+  input wire [NUM_CHAN-1:0] cmt_grant;
+  input wire [NUM_CHAN*ROQ_IDX_W-1:0] head_entry;
+
+  // per-channel counts of keys, lookups sent and commits
+  int unsigned keys[NUM_CHAN];
+  int unsigned looked[NUM_CHAN];
+  int unsigned committed[NUM_CHAN];
+  logic [TAG_W-1:0] outstanding[$];
+
+  function automatic int unsigned depth_of(int chan);
+    return (chan == CHAN_CAN) ? ROQ_CAN_DEPTH : ROQ_ETH_DEPTH;
+  endfunction
+
+  wire lk_fire = sta_lk_valid && lkp_lk_ready;
+  wire [CHAN_W-1:0] lk_chan = sta_lk_tag[TAG_W-1:ROQ_IDX_W];
+  wire [ROQ_IDX_W-1:0] lk_entry = sta_lk_tag[ROQ_IDX_W-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int chan = 0; chan < NUM_CHAN; chan++) begin
+        keys[chan] <= 0;
+        looked[chan] <= 0;
+        committed[chan] <= 0;
+      end
+      outstanding.delete();
+    end else begin
+      for (int chan = 0; chan < NUM_CHAN; chan++) begin
+        if (ing_key_valid[chan]) begin
+          keys[chan] <= keys[chan] + 1;
+        end
+        if (cmt_grant[chan]) begin
+          a_commit_order :
+          assert (int'(head_entry[chan*ROQ_IDX_W+:ROQ_IDX_W]) == committed[chan] % depth_of(chan))
+          else
+            $error(
+                "channel %0d commits entry %0d, expected %0d",
+                chan,
+                head_entry[chan*ROQ_IDX_W+:ROQ_IDX_W],
+                committed[chan] % depth_of(
+                    chan
+                )
+            );
+          a_commit_allocated :
+          assert (committed[chan] < keys[chan])
+          else $error("channel %0d commits an entry that was never allocated", chan);
+          committed[chan] <= committed[chan] + 1;
+        end
+      end
+
+      if (lk_fire) begin
+        a_lookup_known_channel :
+        assert (lk_chan < NUM_CHAN)
+        else $error("lookup tag names channel %0d", lk_chan);
+        if (lk_chan < NUM_CHAN) begin
+          a_lookup_order :
+          assert (int'(lk_entry) == looked[lk_chan] % depth_of(int'(lk_chan)))
+          else
+            $error(
+                "channel %0d looks up entry %0d, expected %0d",
+                lk_chan,
+                lk_entry,
+                looked[lk_chan] % depth_of(
+                    int'(lk_chan)
+                )
+            );
+          a_lookup_allocated :
+          assert (looked[lk_chan] < keys[lk_chan])
+          else $error("channel %0d looks up an entry that was never allocated", lk_chan);
+          looked[lk_chan] <= looked[lk_chan] + 1;
+        end
+      end
+
+      // results come back in request order
+      if (lkp_rsp_valid) begin
+        a_result_expected :
+        assert (outstanding.size() > 0)
+        else $error("lookup result without a request");
+        if (outstanding.size() > 0) begin
+          a_result_order :
+          assert (lkp_rsp_tag == outstanding[0])
+          else $error("lookup result tag %h, expected %h", lkp_rsp_tag, outstanding[0]);
+          void'(outstanding.pop_front());
+        end
+      end
+      if (lk_fire) begin
+        outstanding.push_back(sta_lk_tag);
+      end
+    end
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // handshakes
+  a_lk_hold :
+  assert property (sta_lk_valid && !lkp_lk_ready |=> sta_lk_valid && $stable(
+      sta_lk_key
+  ) && $stable(
+      sta_lk_tag
+  ))
+  else $error("lookup request dropped or changed while stalled");
+
+  a_st_hold :
+  assert property (csr_st_valid && !sta_st_ready |=> csr_st_valid && $stable(
+      csr_st_op
+  ) && $stable(
+      csr_st_index
+  ) && $stable(
+      csr_st_fresh
+  ) && $stable(
+      csr_st_rate_time
+  ))
+  else $error("state command dropped or changed while stalled");
+
+  a_key_with_room :
+  assert property (ing_key_valid == (ing_key_valid & sta_room))
+  else $error("key sent without room");
+
+  a_no_traffic_before_init :
+  assert property (!sta_init_done |-> !sta_lk_valid && !sta_ev_valid && !sta_st_ready &&
+                   (sta_room == {NUM_CHAN{1'b0}}));
+
+  a_single_commit :
+  assert property ($onehot0(cmt_grant));
+
+  a_command_slot :
+  assert property (csr_st_valid && sta_st_ready |-> cmt_grant == {NUM_CHAN{1'b0}});
+
+  // one outcome per commit, one done per command
+  a_commit_outcome :
+  assert property ((|cmt_grant) |-> ##COMMIT_LATENCY sta_ev_valid)
+  else $error("commit without outcome");
+
+  a_outcome_commit :
+  assert property (sta_ev_valid |-> $past(|cmt_grant, COMMIT_LATENCY))
+  else $error("outcome without commit");
+
+  a_command_done :
+  assert property (csr_st_valid && sta_st_ready |-> ##COMMIT_LATENCY sta_st_done);
+
+  a_done_command :
+  assert property (sta_st_done |-> $past(csr_st_valid && sta_st_ready, COMMIT_LATENCY));
+
+  // outcome port consistency
+  a_out_accepted :
+  assert property (sta_out_valid == (sta_ev_valid && sta_ev_accept));
+
+  a_accept_reason :
+  assert property (sta_ev_valid |-> sta_ev_accept == (sta_ev_reason == RSN_NONE));
+
+  a_out_dest :
+  assert property (sta_out_valid |-> sta_out_dest != {NUM_PORT{1'b0}});
+
+  a_ref_with_outcome :
+  assert property (sta_ref_valid |-> sta_ev_valid);
+
+  a_ref_count :
+  assert property (sta_ref_valid |-> sta_ref_count == (sta_ev_accept ? $countones(
+      sta_out_dest
+  ) : 0))
+  else $error("reference count %0d does not match the destinations", $sampled(sta_ref_count));
+
+  a_kind_dest :
+  assert property (sta_out_valid && (sta_out_entry[ENQ_KIND_BIT] == KIND_ETH) |->
+                   sta_out_dest[NUM_CAN-1:0] == {NUM_CAN{1'b0}})
+  else $error("ethernet frame sent to a CAN bus");
+
+endmodule
+
+bind cvy_sta cvy_sta_chk u_cvy_sta_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .sta_init_done(sta_init_done),
+    .ing_key_valid(ing_key_valid),
+    .sta_room(sta_room),
+    .sta_lk_valid(sta_lk_valid),
+    .lkp_lk_ready(lkp_lk_ready),
+    .sta_lk_key(sta_lk_key),
+    .sta_lk_tag(sta_lk_tag),
+    .lkp_rsp_valid(lkp_rsp_valid),
+    .lkp_rsp_tag(lkp_rsp_tag),
+    .csr_st_valid(csr_st_valid),
+    .sta_st_ready(sta_st_ready),
+    .csr_st_op(csr_st_op),
+    .csr_st_index(csr_st_index),
+    .csr_st_fresh(csr_st_fresh),
+    .csr_st_rate_time(csr_st_rate_time),
+    .sta_st_done(sta_st_done),
+    .sta_ref_valid(sta_ref_valid),
+    .sta_ref_count(sta_ref_count),
+    .sta_out_valid(sta_out_valid),
+    .sta_out_dest(sta_out_dest),
+    .sta_out_entry(sta_out_entry),
+    .sta_ev_valid(sta_ev_valid),
+    .sta_ev_accept(sta_ev_accept),
+    .sta_ev_reason(sta_ev_reason),
+    .cmt_grant(cmt_grant),
+    .head_entry(head_entry)
+);

@@ -1,0 +1,259 @@
+module cvy_sta_roq (
+    clk,
+    rst_n,
+    init_done,
+    key_valid,
+    key,
+    pdu_valid,
+    pdu_handle_valid,
+    pdu_handle,
+    pdu_len,
+    pdu_reason,
+    end_valid,
+    end_reason,
+    end_stamp,
+    room,
+    lk_pending,
+    lk_grant,
+    lk_entry,
+    lk_key,
+    res_valid,
+    cmt_ready,
+    cmt_grant,
+    cmt_entry,
+    cmt_end_idx,
+    cmt_rd_en,
+    cmt_rd_entry,
+    cmt_rd_end_idx,
+    cmt_handle_valid,
+    cmt_handle,
+    cmt_len,
+    cmt_pdu_reason,
+    cmt_end_reason,
+    cmt_end_stamp
+);
+
+  `include "cvy_defs.vh"
+
+  parameter DEPTH = ROQ_ETH_DEPTH;
+
+  // pointers wrap at twice the widest queue, the index is taken modulo DEPTH
+  localparam IDX_W = $clog2(DEPTH);
+  localparam PTR_W = ROQ_IDX_W + 1;
+  localparam [ROQ_IDX_W-1:0] IDX_MASK = {ROQ_IDX_W{1'b1}} >> (ROQ_IDX_W - IDX_W);
+  localparam [PTR_W-1:0] ROOM_LIMIT = DEPTH - 2;
+  localparam PDU_W = 1 + CELL_IDX_W + LEN_W + REASON_W;
+  localparam END_W = REASON_W + STAMP_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire init_done;
+  input wire key_valid;
+  input wire [KEY_W-1:0] key;
+  input wire pdu_valid;
+  input wire pdu_handle_valid;
+  input wire [CELL_IDX_W-1:0] pdu_handle;
+  input wire [LEN_W-1:0] pdu_len;
+  input wire [REASON_W-1:0] pdu_reason;
+  input wire end_valid;
+  input wire [REASON_W-1:0] end_reason;
+  input wire [STAMP_W-1:0] end_stamp;
+  output reg room;
+  output wire lk_pending;
+  input wire lk_grant;
+  output wire [ROQ_IDX_W-1:0] lk_entry;
+  output wire [KEY_W-1:0] lk_key;
+  input wire res_valid;
+  output reg cmt_ready;
+  input wire cmt_grant;
+  output wire [ROQ_IDX_W-1:0] cmt_entry;
+  output wire [ROQ_IDX_W-1:0] cmt_end_idx;
+  input wire cmt_rd_en;
+  input wire [ROQ_IDX_W-1:0] cmt_rd_entry;
+  input wire [ROQ_IDX_W-1:0] cmt_rd_end_idx;
+  output wire cmt_handle_valid;
+  output wire [CELL_IDX_W-1:0] cmt_handle;
+  output wire [LEN_W-1:0] cmt_len;
+  output wire [REASON_W-1:0] cmt_pdu_reason;
+  output wire [REASON_W-1:0] cmt_end_reason;
+  output wire [STAMP_W-1:0] cmt_end_stamp;
+
+  // queue pointers, one wrap bit above the index
+  reg [PTR_W-1:0] wr_ptr;
+  reg [PTR_W-1:0] lk_ptr;
+  reg [PTR_W-1:0] res_ptr;
+  reg [PTR_W-1:0] pdu_ptr;
+  reg [PTR_W-1:0] end_ptr;
+  reg [PTR_W-1:0] head;
+
+  // end records, one per end message that closed at least one entry
+  reg [ROQ_IDX_W-1:0] end_wr;
+  reg [ROQ_IDX_W-1:0] end_rd;
+  reg [DEPTH-1:0] last_of_end;
+  reg head_last;
+
+  wire [PTR_W-1:0] wr_ptr_key;
+  wire [IDX_W-1:0] last_closed;
+  wire end_closes;
+  wire [PTR_W-1:0] used;
+  wire [PTR_W-1:0] res_count;
+  wire [PTR_W-1:0] pdu_count;
+  wire [PTR_W-1:0] end_count;
+  wire ready_now;
+  wire ready_next;
+  wire [IDX_W-1:0] head_idx;
+  wire [IDX_W-1:0] head_idx_next;
+  wire [PDU_W-1:0] pdu_wdata;
+  wire [PDU_W-1:0] pdu_rdata;
+  wire [END_W-1:0] end_rdata;
+  wire unused_rd_index;
+
+  // message order within a cycle is key, pdu, end
+  assign wr_ptr_key  = wr_ptr + {{ROQ_IDX_W{1'b0}}, key_valid};
+  assign last_closed = wr_ptr_key[IDX_W-1:0] - 1'b1;
+  assign end_closes  = end_valid && (end_ptr != wr_ptr_key);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_ptr  <= {PTR_W{1'b0}};
+      pdu_ptr <= {PTR_W{1'b0}};
+      end_ptr <= {PTR_W{1'b0}};
+      end_wr  <= {ROQ_IDX_W{1'b0}};
+    end else begin
+      wr_ptr <= wr_ptr_key;
+      if (pdu_valid) begin
+        pdu_ptr <= pdu_ptr + 1'b1;
+      end
+      if (end_closes) begin
+        end_ptr <= wr_ptr_key;
+        end_wr  <= end_wr + 1'b1;
+      end
+    end
+  end
+
+  // last entry of each end record
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_of_end <= {DEPTH{1'b0}};
+    end else begin
+      if (key_valid) begin
+        last_of_end[wr_ptr[IDX_W-1:0]] <= 1'b0;
+      end
+      if (end_closes) begin
+        last_of_end[last_closed] <= 1'b1;
+      end
+    end
+  end
+
+  // room for one more key per cycle, from registered occupancy
+  assign used = wr_ptr - head;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      room <= 1'b0;
+    end else begin
+      room <= init_done && (used <= ROOM_LIMIT);
+    end
+  end
+
+  // lookup requests in allocation order
+  assign lk_pending = (lk_ptr != wr_ptr);
+  assign lk_entry   = lk_ptr[ROQ_IDX_W-1:0] & IDX_MASK;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lk_ptr  <= {PTR_W{1'b0}};
+      res_ptr <= {PTR_W{1'b0}};
+    end else begin
+      if (lk_grant) begin
+        lk_ptr <= lk_ptr + 1'b1;
+      end
+      if (res_valid) begin
+        res_ptr <= res_ptr + 1'b1;
+      end
+    end
+  end
+
+  // head readiness one cycle ahead, for this head or the next one
+  assign res_count = res_ptr - head;
+  assign pdu_count = pdu_ptr - head;
+  assign end_count = end_ptr - head;
+  assign ready_now = (|res_count) && (|pdu_count) && (|end_count);
+  assign ready_next = (|res_count[PTR_W-1:1]) && (|pdu_count[PTR_W-1:1]) && (|end_count[PTR_W-1:1]);
+  assign head_idx = head[IDX_W-1:0];
+  assign head_idx_next = head_idx + 1'b1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head <= {PTR_W{1'b0}};
+      end_rd <= {ROQ_IDX_W{1'b0}};
+      cmt_ready <= 1'b0;
+      head_last <= 1'b0;
+    end else begin
+      if (cmt_grant) begin
+        head <= head + 1'b1;
+        if (head_last) begin
+          end_rd <= end_rd + 1'b1;
+        end
+        cmt_ready <= ready_next;
+        head_last <= last_of_end[head_idx_next];
+      end else begin
+        cmt_ready <= ready_now;
+        head_last <= last_of_end[head_idx];
+      end
+    end
+  end
+
+  assign cmt_entry   = head[ROQ_IDX_W-1:0] & IDX_MASK;
+  assign cmt_end_idx = end_rd & IDX_MASK;
+
+  // entry storage
+  cvy_ram_tp #(
+      .DEPTH(DEPTH),
+      .WIDTH(KEY_W)
+  ) u_key_ram (
+      .clk(clk),
+      .rd_en(lk_grant),
+      .rd_addr(lk_ptr[IDX_W-1:0]),
+      .rd_data(lk_key),
+      .wr_en(key_valid),
+      .wr_addr(wr_ptr[IDX_W-1:0]),
+      .wr_data(key)
+  );
+
+  // read indexes come in at the widest queue's width
+  assign unused_rd_index = ^{cmt_rd_entry, cmt_rd_end_idx};
+
+  assign pdu_wdata = {pdu_handle_valid, pdu_handle, pdu_len, pdu_reason};
+
+  cvy_ram_tp #(
+      .DEPTH(DEPTH),
+      .WIDTH(PDU_W)
+  ) u_pdu_ram (
+      .clk(clk),
+      .rd_en(cmt_rd_en),
+      .rd_addr(cmt_rd_entry[IDX_W-1:0]),
+      .rd_data(pdu_rdata),
+      .wr_en(pdu_valid),
+      .wr_addr(pdu_ptr[IDX_W-1:0]),
+      .wr_data(pdu_wdata)
+  );
+
+  assign {cmt_handle_valid, cmt_handle, cmt_len, cmt_pdu_reason} = pdu_rdata;
+
+  cvy_ram_tp #(
+      .DEPTH(DEPTH),
+      .WIDTH(END_W)
+  ) u_end_ram (
+      .clk(clk),
+      .rd_en(cmt_rd_en),
+      .rd_addr(cmt_rd_end_idx[IDX_W-1:0]),
+      .rd_data(end_rdata),
+      .wr_en(end_closes),
+      .wr_addr(end_wr[IDX_W-1:0]),
+      .wr_data({end_reason, end_stamp})
+  );
+
+  assign {cmt_end_reason, cmt_end_stamp} = end_rdata;
+
+endmodule

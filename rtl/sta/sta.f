@@ -1,0 +1,6 @@
+rtl/sta/cvy_sta_rr.v
+rtl/sta/cvy_sta_roq.v
+rtl/sta/cvy_sta_lkreq.v
+rtl/sta/cvy_sta_cmt.v
+rtl/sta/cvy_sta_state.v
+rtl/sta/cvy_sta.v
