@@ -1,0 +1,1 @@
+rtl/lkp/cvy_lkp_chk.sv
