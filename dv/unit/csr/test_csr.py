@@ -1,0 +1,646 @@
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, RisingEdge
+from cocotbext.apb import Apb4Bus, ApbMaster
+
+# register map as the interface specification lists it
+ID_VALUE = 0x43565947
+VERSION_VALUE = 0x00010000
+STATUS = 0x0008
+FREE_CELLS = 0x000C
+IRQ_STATUS = 0x0010
+IRQ_ENABLE = 0x0014
+TBL_CMD = 0x0200
+TBL_KEY0, TBL_KEY1 = 0x0210, 0x0214
+TBL_MASK0, TBL_MASK1 = 0x0218, 0x021C
+TBL_ACT = [0x0220, 0x0224, 0x0228, 0x022C]
+TBL_HASH = 0x0230
+ST_CMD = 0x0240
+ST_FRESH0, ST_FRESH1 = 0x0250, 0x0254
+ST_TIME0, ST_TIME1 = 0x0258, 0x025C
+ST_GEN = 0x0260
+DROP_BASE = 0x0400
+TXDROP_BASE = 0x0480
+ACCEPT_CNT = 0x04F0
+
+INIT_DONE, CMD_BUSY, CMD_VALID, ST_BUSY = 1, 2, 4, 8
+CMD_DONE = 1 << 2
+
+NUM_ETH = 4
+NUM_PORT = 20
+
+
+def port_reg(port, offset):
+    return 0x0100 + 0x40 * port + offset
+
+
+# read-write registers: offset -> (implemented bits, reset value)
+RW_REGS = {
+    IRQ_ENABLE: (CMD_DONE, 0),
+    0x0020: (0xFFFFFFFF, 0xC00088B5),
+    0x0024: (0xFFFFFFFF, 10000),
+    0x0028: (0x0000030F, 0),
+    TBL_KEY0: (0xFFFFFFFF, 0),
+    TBL_KEY1: (0x1FF, 0),
+    TBL_MASK0: (0xFFFFFFFF, 0),
+    TBL_MASK1: (0x1FF, 0),
+    TBL_ACT[0]: (0xFFFFFFFF, 0),
+    TBL_ACT[1]: (0xFFFFFFFF, 0),
+    TBL_ACT[2]: (0xFFFFFFFF, 0),
+    TBL_ACT[3]: (0x1FFFFFF, 0),
+    ST_FRESH0: (0xFFFFFFFF, 0),
+    ST_FRESH1: (0xFFFFFFFF, 0),
+    ST_TIME0: (0xFFFFFFFF, 0),
+    ST_TIME1: (0xFFFFFFFF, 0),
+}
+PORT_REGS = {
+    0x00: (0xF, 10),
+    0x04: (0xF, 0),
+    0x08: (0xFFFFFFFF, 0),
+    0x0C: (0xFFFF, 0),
+    0x10: (0xFFFFFFFF, 0),
+    0x14: (0xFFFF, 0),
+    0x18: (0x7FFF, 0),
+    0x1C: (0xFFFFFFFF, 0),
+    0x20: (0xFFFFFFFF, 0),
+    0x24: (0xFFFF, 0),
+    0x28: (0xFFFF, 0x40),
+}
+for _port in range(NUM_ETH):
+    for _offset, _info in PORT_REGS.items():
+        RW_REGS[port_reg(_port, _offset)] = _info
+
+# command registers are read-write too, but a write may start a command
+CMD_REGS = {TBL_CMD: 0x1FFF0033, ST_CMD: 0x1FFF0003}
+
+RO_REGS = (
+    [0x0000, 0x0004, STATUS, FREE_CELLS, TBL_HASH, ST_GEN]
+    + [DROP_BASE + 4 * reason for reason in range(1, 14)]
+    + [TXDROP_BASE + 4 * egress for egress in range(NUM_PORT)]
+    + [ACCEPT_CNT]
+)
+MAPPED = set(RW_REGS) | set(CMD_REGS) | set(RO_REGS) | {IRQ_STATUS}
+
+
+def crc_hash(key, poly, init):
+    crc = init
+    for bit in range(40, -1, -1):
+        feedback = ((crc >> 15) & 1) ^ ((key >> bit) & 1)
+        crc = (crc << 1) & 0xFFFF
+        if feedback:
+            crc ^= poly
+    return crc & 0x7FF
+
+
+def hash_word(key):
+    return crc_hash(key, 0x1021, 0xFFFF) | (crc_hash(key, 0x8005, 0) << 16)
+
+
+def strobe_merge(old, data, strobe):
+    mask = 0
+    for lane in range(4):
+        if strobe >> lane & 1:
+            mask |= 0xFF << (8 * lane)
+    return (data & mask) | (old & ~mask)
+
+
+class TableStandIn:
+    """Lookup side of the table command port: a dictionary of entries."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.entries = {}
+        self.commands = []
+        self.delay = (1, 6)
+        self.ready_low = 0.0
+        dut.lkp_tbl_ready.value = 0
+        dut.lkp_tbl_done.value = 0
+        dut.lkp_tbl_rd_valid.value = 0
+        dut.lkp_tbl_rd_key.value = 0
+        dut.lkp_tbl_rd_mask.value = 0
+        dut.lkp_tbl_rd_action.value = 0
+
+    async def run(self):
+        dut = self.dut
+        busy = 0
+        pending = None
+        while True:
+            await RisingEdge(dut.clk)
+            dut.lkp_tbl_done.value = 0
+            if int(dut.lkp_tbl_ready.value) and int(dut.csr_tbl_valid.value):
+                pending = (
+                    int(dut.csr_tbl_op.value),
+                    int(dut.csr_tbl_target.value),
+                    int(dut.csr_tbl_index.value),
+                    int(dut.csr_tbl_key.value),
+                    int(dut.csr_tbl_mask.value),
+                    int(dut.csr_tbl_action.value),
+                )
+                self.commands.append(pending)
+                busy = random.randint(*self.delay)
+            elif pending is not None:
+                busy -= 1
+                if busy == 0:
+                    self._finish(pending)
+                    pending = None
+            ready = pending is None and random.random() >= self.ready_low
+            dut.lkp_tbl_ready.value = int(ready)
+
+    def _finish(self, cmd):
+        dut = self.dut
+        op, target, index, key, mask, action = cmd
+        if op == 1:
+            self.entries[(target, index)] = (1, key, mask, action)
+        elif op == 3:
+            self.entries[(target, index)] = (0, 0, 0, 0)
+        valid, key, mask, action = self.entries.get((target, index), (0, 0, 0, 0))
+        dut.lkp_tbl_done.value = 1
+        dut.lkp_tbl_rd_valid.value = valid if op == 2 else random.getrandbits(1)
+        dut.lkp_tbl_rd_key.value = key if op == 2 else random.getrandbits(41)
+        dut.lkp_tbl_rd_mask.value = mask if op == 2 else random.getrandbits(41)
+        dut.lkp_tbl_rd_action.value = action if op == 2 else random.getrandbits(121)
+
+
+class StateStandIn:
+    """Route state side of the state command port."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.state = {}
+        self.commands = []
+        self.delay = (1, 6)
+        dut.sta_st_ready.value = 0
+        dut.sta_st_done.value = 0
+        dut.sta_st_rd_fresh.value = 0
+        dut.sta_st_rd_rate_time.value = 0
+        dut.sta_st_rd_gen.value = 0
+
+    async def run(self):
+        dut = self.dut
+        busy = 0
+        pending = None
+        while True:
+            await RisingEdge(dut.clk)
+            dut.sta_st_done.value = 0
+            if int(dut.sta_st_ready.value) and int(dut.csr_st_valid.value):
+                pending = (
+                    int(dut.csr_st_op.value),
+                    int(dut.csr_st_index.value),
+                    int(dut.csr_st_fresh.value),
+                    int(dut.csr_st_rate_time.value),
+                )
+                self.commands.append(pending)
+                busy = random.randint(*self.delay)
+            elif pending is not None:
+                busy -= 1
+                if busy == 0:
+                    op, index, fresh, rate_time = pending
+                    gen = self.state.get(index, (0, 0, 0))[2]
+                    if op == 1:
+                        self.state[index] = (fresh, rate_time, (gen + 1) % 16)
+                    fresh, rate_time, gen = self.state.get(index, (0, 0, 0))
+                    dut.sta_st_done.value = 1
+                    dut.sta_st_rd_fresh.value = fresh if op == 2 else random.getrandbits(64)
+                    dut.sta_st_rd_rate_time.value = rate_time if op == 2 else random.getrandbits(64)
+                    dut.sta_st_rd_gen.value = gen if op == 2 else random.getrandbits(4)
+                    pending = None
+            dut.sta_st_ready.value = int(pending is None and random.random() >= 0.3)
+
+
+class CsrBench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.log = dut._log
+        self.table = TableStandIn(dut)
+        self.state = StateStandIn(dut)
+        self.apb = None
+
+    async def start(self, init=True):
+        dut = self.dut
+        dut.rst_n.value = 0
+        dut.apb_psel.value = 0
+        dut.apb_penable.value = 0
+        dut.apb_pwrite.value = 0
+        dut.apb_paddr.value = 0
+        dut.apb_pwdata.value = 0
+        dut.apb_pstrb.value = 0
+        dut.apb_pprot.value = 0
+        dut.time_ns.value = 0
+        dut.time_step.value = 0
+        dut.buf_free_count.value = 4096
+        for name in ("buf", "lkp", "sta", "rel", "egr"):
+            getattr(dut, f"{name}_init_done").value = 0
+        dut.sta_ev_valid.value = 0
+        dut.sta_ev_accept.value = 0
+        dut.sta_ev_reason.value = 0
+        dut.sta_ev_source.value = 0
+        dut.sta_ev_state_idx.value = 0
+        dut.ing_drop_valid.value = 0
+        dut.ing_drop_reason.value = 0
+        dut.ing_drop_source.value = 0
+        dut.egr_drop_valid.value = 0
+        dut.egr_sent_valid.value = 0
+        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+        await ClockCycles(dut.clk, 4)
+        dut.rst_n.value = 1
+        self.apb = ApbMaster(Apb4Bus.from_prefix(dut, "apb"), dut.clk)
+        self.apb.return_int = True
+        self.apb.log.setLevel("WARNING")
+        cocotb.start_soon(self.table.run())
+        cocotb.start_soon(self.state.run())
+        await ClockCycles(dut.clk, 2)
+        if init:
+            await self.set_init(True)
+
+    async def set_init(self, value):
+        for name in ("buf", "lkp", "sta", "rel", "egr"):
+            getattr(self.dut, f"{name}_init_done").value = int(value)
+        await ClockCycles(self.dut.clk, 3)
+
+    async def read(self, addr, error=False):
+        return await self.apb.read(addr, error_expected=error)
+
+    async def write(self, addr, data, strobe=0xF, error=False):
+        await self.apb.write(addr, data, strb=strobe, error_expected=error)
+
+    async def expect(self, addr, value, what=""):
+        got = await self.read(addr)
+        assert got == value, f"{what or hex(addr)}: read {got:#x}, expected {value:#x}"
+
+    async def wait_status_clear(self, bits, limit=200):
+        for _ in range(limit):
+            status = await self.read(STATUS)
+            if not status & bits:
+                return status
+        raise AssertionError(f"status bits {bits:#x} stuck")
+
+
+@cocotb.test()
+async def test_reset_values(dut):
+    """Every register reads its reset value; commands are refused before init."""
+    bench = CsrBench(dut)
+    await bench.start(init=False)
+    await bench.expect(0x0000, ID_VALUE, "ID")
+    await bench.expect(0x0004, VERSION_VALUE, "VERSION")
+    await bench.expect(STATUS, CMD_BUSY | ST_BUSY, "STATUS before init")
+    await bench.expect(FREE_CELLS, 4096, "FREE_CELLS")
+    await bench.expect(IRQ_STATUS, 0, "IRQ_STATUS")
+    for addr, (_, reset) in sorted(RW_REGS.items()):
+        await bench.expect(addr, reset)
+    for addr in CMD_REGS:
+        await bench.expect(addr, 0)
+    await bench.expect(TBL_HASH, hash_word(0), "TBL_HASH of key 0")
+    await bench.expect(ST_GEN, 0, "ST_GEN")
+    for addr in RO_REGS[6:]:
+        await bench.expect(addr, 0, f"counter {addr:#x}")
+    assert int(dut.init_done.value) == 0
+    assert int(dut.irq.value) == 0
+
+    # outputs at reset
+    assert int(dut.cfg_tun_etype.value) == 0x88B5
+    assert int(dut.cfg_tun_udp_port.value) == 0xC000
+    assert int(dut.cfg_flush_ns.value) == 10000
+    assert int(dut.cfg_port_speed.value) == 0xAAAA
+    assert int(dut.cfg_tpl_ttl.value) == 0x40404040
+
+    # commands before init
+    await bench.write(TBL_CMD, 0x00000001, error=True)
+    await bench.write(ST_CMD, 0x00000001, error=True)
+    await ClockCycles(dut.clk, 10)
+    assert not bench.table.commands and not bench.state.commands
+    await bench.expect(TBL_CMD, 0, "TBL_CMD after a refused write")
+    await bench.expect(ST_CMD, 0, "ST_CMD after a refused write")
+
+
+@cocotb.test()
+async def test_init_done(dut):
+    """init_done is the registered AND of every unit's init_done."""
+    bench = CsrBench(dut)
+    await bench.start(init=False)
+    names = ("buf", "lkp", "sta", "rel", "egr")
+    for _ in range(60):
+        values = {name: random.getrandbits(1) for name in names}
+        if random.random() < 0.3:
+            values = {name: 1 for name in names}
+        for name, value in values.items():
+            getattr(dut, f"{name}_init_done").value = value
+        await RisingEdge(dut.clk)
+        await RisingEdge(dut.clk)
+        expected = int(all(values.values()))
+        assert int(dut.init_done.value) == expected
+        status = await bench.read(STATUS)
+        assert status & INIT_DONE == expected * INIT_DONE
+        assert bool(status & CMD_BUSY) == (not expected)
+    await bench.set_init(True)
+    await bench.expect(STATUS, INIT_DONE, "STATUS after init")
+
+
+@cocotb.test()
+async def test_read_write(dut):
+    """Random writes with random byte strobes to every read-write register."""
+    bench = CsrBench(dut)
+    await bench.start()
+    shadow = {addr: reset for addr, (_, reset) in RW_REGS.items()}
+    shadow.update({addr: 0 for addr in CMD_REGS})
+    addresses = sorted(RW_REGS) + sorted(CMD_REGS)
+    for _ in range(600):
+        addr = random.choice(addresses)
+        data = random.getrandbits(32)
+        strobe = random.choice([0xF, 0xF, random.getrandbits(4)])
+        if addr in CMD_REGS:
+            data &= ~0x3  # operation 0: stored, no command
+            mask = CMD_REGS[addr]
+        else:
+            mask = RW_REGS[addr][0]
+        await bench.write(addr, data, strobe)
+        shadow[addr] = strobe_merge(shadow[addr], data, strobe) & mask
+        if random.random() < 0.5:
+            await bench.expect(addr, shadow[addr])
+    for addr in addresses:
+        await bench.expect(addr, shadow[addr])
+    assert not bench.table.commands and not bench.state.commands
+
+    # configuration outputs
+    tun_cfg, tun_flush, tun_ctrl = shadow[0x20], shadow[0x24], shadow[0x28]
+    assert int(dut.cfg_tun_etype.value) == tun_cfg & 0xFFFF
+    assert int(dut.cfg_tun_udp_port.value) == tun_cfg >> 16
+    assert int(dut.cfg_flush_ns.value) == tun_flush
+    assert int(dut.cfg_pack_en.value) == tun_ctrl & 0xF
+    assert int(dut.cfg_tun_etype_en.value) == (tun_ctrl >> 8) & 1
+    assert int(dut.cfg_tun_udp_en.value) == (tun_ctrl >> 9) & 1
+    for port in range(NUM_ETH):
+        word = {offset: shadow[port_reg(port, offset)] for offset in PORT_REGS}
+
+        def field(name, width):
+            return (int(getattr(dut, name).value) >> (port * width)) & ((1 << width) - 1)
+
+        speed = word[0x00]
+        assert field("cfg_port_speed", 4) == (10 if speed == 0 or speed > 10 else speed)
+        assert field("cfg_tpl_udp", 1) == word[0x04] & 1
+        assert field("cfg_tpl_vlan_en", 1) == (word[0x04] >> 1) & 1
+        assert field("cfg_tpl_class", 2) == (word[0x04] >> 2) & 3
+        assert field("cfg_tpl_dmac", 48) == (word[0x0C] << 32) | word[0x08]
+        assert field("cfg_tpl_smac", 48) == (word[0x14] << 32) | word[0x10]
+        assert field("cfg_tpl_vid", 12) == word[0x18] & 0xFFF
+        assert field("cfg_tpl_pcp", 3) == (word[0x18] >> 12) & 7
+        assert field("cfg_tpl_ip_src", 32) == word[0x1C]
+        assert field("cfg_tpl_ip_dst", 32) == word[0x20]
+        assert field("cfg_tpl_udp_src", 16) == word[0x24]
+        assert field("cfg_tpl_ttl", 8) == word[0x28] & 0xFF
+        assert field("cfg_tpl_tos", 8) == word[0x28] >> 8
+
+    # every port speed code
+    for speed in range(16):
+        await bench.write(port_reg(2, 0x00), speed)
+        await bench.expect(port_reg(2, 0x00), speed)
+        value = (int(dut.cfg_port_speed.value) >> 8) & 0xF
+        assert value == (10 if speed == 0 or speed > 10 else speed), f"speed code {speed}"
+
+
+@cocotb.test()
+async def test_errors(dut):
+    """Unmapped addresses give pslverr and zero; read-only writes are ignored."""
+    bench = CsrBench(dut)
+    await bench.start()
+    holes = [0x0018, 0x001C, 0x002C, 0x0030, 0x00FC, 0x012C, 0x013C, 0x0200 - 4, 0x0204, 0x0234]
+    holes += [0x0244, 0x0264, 0x0400, 0x0438, 0x047C, 0x04D0, 0x04EC, 0x04F4, 0xFFFC, 0x0001, 0x0102]
+    holes += [random.randrange(0x10000) for _ in range(150)]
+    checked = 0
+    for addr in holes:
+        if addr in MAPPED:
+            continue
+        checked += 1
+        value = await bench.read(addr, error=True)
+        assert value == 0, f"unmapped {addr:#x} read {value:#x}"
+        await bench.write(addr, random.getrandbits(32), error=True)
+    assert checked > 100
+
+    # read-only registers keep their value
+    before = {addr: await bench.read(addr) for addr in RO_REGS}
+    for addr in RO_REGS:
+        await bench.write(addr, random.getrandbits(32))
+    for addr in RO_REGS:
+        await bench.expect(addr, before[addr], f"read-only {addr:#x} after a write")
+
+    # unmapped writes do not alias onto real registers
+    for addr, (_, reset) in sorted(RW_REGS.items()):
+        await bench.expect(addr, reset)
+
+
+@cocotb.test()
+async def test_hash(dut):
+    """TBL_HASH gives both row hashes of TBL_KEY."""
+    bench = CsrBench(dut)
+    await bench.start()
+    for _ in range(100):
+        key = random.getrandbits(41)
+        await bench.write(TBL_KEY0, key & 0xFFFFFFFF)
+        await bench.write(TBL_KEY1, key >> 32)
+        await bench.expect(TBL_HASH, hash_word(key), f"hash of {key:#x}")
+
+
+async def write_entry(bench, key, mask, action):
+    await bench.write(TBL_KEY0, key & 0xFFFFFFFF)
+    await bench.write(TBL_KEY1, key >> 32)
+    await bench.write(TBL_MASK0, mask & 0xFFFFFFFF)
+    await bench.write(TBL_MASK1, mask >> 32)
+    for word, addr in enumerate(TBL_ACT):
+        await bench.write(addr, (action >> (32 * word)) & 0xFFFFFFFF)
+
+
+async def read_entry(bench):
+    key = await bench.read(TBL_KEY0) | (await bench.read(TBL_KEY1) << 32)
+    mask = await bench.read(TBL_MASK0) | (await bench.read(TBL_MASK1) << 32)
+    action = 0
+    for word, addr in enumerate(TBL_ACT):
+        action |= await bench.read(addr) << (32 * word)
+    return key, mask, action
+
+
+@cocotb.test()
+async def test_table_commands(dut):
+    """Table commands against a stand-in lookup: fields, busy, refusal, read-back, interrupt."""
+    bench = CsrBench(dut)
+    await bench.start()
+    table = bench.table
+    table.ready_low = 0.4
+    await bench.write(IRQ_ENABLE, CMD_DONE)
+    model = {}
+    for round_index in range(60):
+        op = random.choice([1, 1, 2, 2, 3])
+        target = random.choice([0, 1, 2])
+        index = random.randrange({0: 8192, 1: 64, 2: 24}[target])
+        key, mask, action = random.getrandbits(41), random.getrandbits(41), random.getrandbits(121)
+        await write_entry(bench, key, mask, action)
+        table.delay = (20, 30) if round_index % 5 == 0 else (1, 6)
+        count = len(table.commands)
+        await bench.write(TBL_CMD, (index << 16) | (target << 4) | op)
+
+        if round_index % 5 == 0:
+            # a long command: busy is seen, and both command registers are refused
+            status = await bench.read(STATUS)
+            assert status & CMD_BUSY, "CMD_BUSY not set while the command runs"
+            await bench.write(TBL_CMD, 0x2, error=True)
+            await bench.write(ST_CMD, 0x1, error=True)
+        await bench.wait_status_clear(CMD_BUSY)
+        assert len(table.commands) == count + 1, "one command per TBL_CMD write"
+        assert table.commands[-1][:3] == (op, target, index)
+        assert table.commands[-1][3:] == (key, mask, action)
+
+        irq_status = await bench.read(IRQ_STATUS)
+        assert irq_status == CMD_DONE
+        assert int(dut.irq.value) == 1
+        await bench.write(IRQ_STATUS, CMD_DONE)
+        await bench.expect(IRQ_STATUS, 0)
+        await RisingEdge(dut.clk)
+        assert int(dut.irq.value) == 0
+
+        if op == 1:
+            model[(target, index)] = (1, key, mask, action)
+        elif op == 3:
+            model[(target, index)] = (0, 0, 0, 0)
+        else:
+            valid, key_e, mask_e, action_e = model.get((target, index), (0, 0, 0, 0))
+            assert await read_entry(bench) == (key_e, mask_e, action_e), "read did not load the entry"
+            status = await bench.read(STATUS)
+            assert bool(status & CMD_VALID) == bool(valid), "CMD_VALID"
+        await bench.expect(TBL_CMD, (index << 16) | (target << 4) | op, "TBL_CMD read-back")
+
+    # operation 0 starts nothing
+    count = len(table.commands)
+    await bench.write(TBL_CMD, 0x10 | (5 << 16))
+    await ClockCycles(dut.clk, 20)
+    assert len(table.commands) == count
+    await bench.expect(IRQ_STATUS, 0)
+
+    # interrupt masked
+    await bench.write(IRQ_ENABLE, 0)
+    await bench.write(TBL_CMD, 0x2)
+    await bench.wait_status_clear(CMD_BUSY)
+    await bench.expect(IRQ_STATUS, CMD_DONE)
+    assert int(dut.irq.value) == 0
+    await bench.write(IRQ_STATUS, 0, strobe=0xF)
+    await bench.expect(IRQ_STATUS, CMD_DONE, "writing zero does not clear")
+    await bench.write(IRQ_STATUS, CMD_DONE, strobe=0x2)
+    await bench.expect(IRQ_STATUS, CMD_DONE, "a strobe without the byte does not clear")
+    # the write lands at the end of the access phase, irq one cycle later
+    await bench.write(IRQ_ENABLE, CMD_DONE)
+    await ClockCycles(dut.clk, 3)
+    assert int(dut.irq.value) == 1
+    await bench.write(IRQ_STATUS, 0xFFFFFFFF)
+    await ClockCycles(dut.clk, 3)
+    assert int(dut.irq.value) == 0
+
+
+@cocotb.test()
+async def test_state_commands(dut):
+    """State commands against a stand-in state memory."""
+    bench = CsrBench(dut)
+    await bench.start()
+    state = bench.state
+    model = {}
+    for round_index in range(40):
+        op = random.choice([1, 2, 2])
+        index = random.randrange(4184)
+        fresh, rate_time = random.getrandbits(64), random.getrandbits(64)
+        await bench.write(ST_FRESH0, fresh & 0xFFFFFFFF)
+        await bench.write(ST_FRESH1, fresh >> 32)
+        await bench.write(ST_TIME0, rate_time & 0xFFFFFFFF)
+        await bench.write(ST_TIME1, rate_time >> 32)
+        state.delay = (20, 30) if round_index % 4 == 0 else (1, 6)
+        count = len(state.commands)
+        await bench.write(ST_CMD, (index << 16) | op)
+        if round_index % 4 == 0:
+            status = await bench.read(STATUS)
+            assert status & ST_BUSY, "ST_BUSY not set while the command runs"
+            await bench.write(TBL_CMD, 0x2, error=True)
+            await bench.write(ST_CMD, 0x2, error=True)
+        await bench.wait_status_clear(ST_BUSY)
+        assert len(state.commands) == count + 1
+        assert state.commands[-1] == (op, index, fresh, rate_time)
+        await bench.expect(IRQ_STATUS, CMD_DONE)
+        await bench.write(IRQ_STATUS, CMD_DONE)
+
+        gen = model.get(index, (0, 0, 0))[2]
+        if op == 1:
+            model[index] = (fresh, rate_time, (gen + 1) % 16)
+        else:
+            fresh_e, time_e, gen_e = model.get(index, (0, 0, 0))
+            fresh_r = await bench.read(ST_FRESH0) | (await bench.read(ST_FRESH1) << 32)
+            time_r = await bench.read(ST_TIME0) | (await bench.read(ST_TIME1) << 32)
+            assert (fresh_r, time_r) == (fresh_e, time_e)
+            await bench.expect(ST_GEN, gen_e, "ST_GEN")
+        await bench.expect(ST_CMD, (index << 16) | op, "ST_CMD read-back")
+
+    # operations 0 and 3 start nothing
+    for op in (0, 3):
+        count = len(state.commands)
+        await bench.write(ST_CMD, op | (7 << 16))
+        await ClockCycles(dut.clk, 20)
+        assert len(state.commands) == count
+
+
+@cocotb.test()
+async def test_counters(dut):
+    """Drop, transmit drop and accept counters against a tally of the event inputs."""
+    bench = CsrBench(dut)
+    await bench.start()
+    drops = [0] * 16
+    txdrops = [0] * NUM_PORT
+    accepts = 0
+    for _ in range(3000):
+        sta = random.random() < 0.6
+        accept = random.getrandbits(1)
+        sta_reason = random.randrange(16)
+        ing = random.random() < 0.3
+        ing_reason = random.randrange(16)
+        egr = random.getrandbits(NUM_PORT) if random.random() < 0.3 else 0
+        if random.random() < 0.05:
+            egr = (1 << NUM_PORT) - 1
+        dut.sta_ev_valid.value = int(sta)
+        dut.sta_ev_accept.value = accept
+        dut.sta_ev_reason.value = sta_reason
+        dut.sta_ev_source.value = random.randrange(20)
+        dut.ing_drop_valid.value = int(ing)
+        dut.ing_drop_reason.value = ing_reason
+        dut.egr_drop_valid.value = egr
+        dut.egr_sent_valid.value = random.getrandbits(NUM_PORT)
+        if sta and accept:
+            accepts += 1
+        elif sta:
+            drops[sta_reason] += 1
+        if ing:
+            drops[ing_reason] += 1
+        for egress in range(NUM_PORT):
+            if egr >> egress & 1:
+                txdrops[egress] += 1
+                drops[13] += 1
+        await RisingEdge(dut.clk)
+    dut.sta_ev_valid.value = 0
+    dut.ing_drop_valid.value = 0
+    dut.egr_drop_valid.value = 0
+    await ClockCycles(dut.clk, 5)
+    for reason in range(1, 14):
+        await bench.expect(DROP_BASE + 4 * reason, drops[reason], f"DROP_CNT {reason}")
+    for egress in range(NUM_PORT):
+        await bench.expect(TXDROP_BASE + 4 * egress, txdrops[egress], f"TXDROP_CNT {egress}")
+    await bench.expect(ACCEPT_CNT, accepts, "ACCEPT_CNT")
+    assert drops[13] > 1000
+
+    # free cells follows its input
+    for value in (0, 1, 4095, 4096, random.randrange(4097)):
+        dut.buf_free_count.value = value
+        await bench.expect(FREE_CELLS, value, "FREE_CELLS")
+
+    # wrap at 2^32: start the accept counter just below
+    dut.u_cnt.accept_count_q.value = 0xFFFFFFFE
+    await RisingEdge(dut.clk)
+    for _ in range(5):
+        dut.sta_ev_valid.value = 1
+        dut.sta_ev_accept.value = 1
+        await RisingEdge(dut.clk)
+    dut.sta_ev_valid.value = 0
+    await ClockCycles(dut.clk, 5)
+    await bench.expect(ACCEPT_CNT, 3, "ACCEPT_CNT after wrapping")

@@ -1,0 +1,1 @@
+rtl/csr/cvy_csr_chk.sv

@@ -1,0 +1,351 @@
+module cvy_csr (
+    clk,
+    rst_n,
+    apb_psel,
+    apb_penable,
+    apb_pwrite,
+    apb_paddr,
+    apb_pwdata,
+    apb_pstrb,
+    apb_pprot,
+    apb_pready,
+    apb_prdata,
+    apb_pslverr,
+    irq,
+    time_ns,
+    time_step,
+    buf_init_done,
+    buf_free_count,
+    lkp_init_done,
+    sta_init_done,
+    rel_init_done,
+    egr_init_done,
+    init_done,
+    cfg_tun_etype,
+    cfg_tun_udp_port,
+    cfg_tun_etype_en,
+    cfg_tun_udp_en,
+    cfg_pack_en,
+    cfg_flush_ns,
+    cfg_port_speed,
+    cfg_tpl_udp,
+    cfg_tpl_vlan_en,
+    cfg_tpl_class,
+    cfg_tpl_dmac,
+    cfg_tpl_smac,
+    cfg_tpl_vid,
+    cfg_tpl_pcp,
+    cfg_tpl_ip_src,
+    cfg_tpl_ip_dst,
+    cfg_tpl_udp_src,
+    cfg_tpl_ttl,
+    cfg_tpl_tos,
+    csr_tbl_valid,
+    lkp_tbl_ready,
+    csr_tbl_op,
+    csr_tbl_target,
+    csr_tbl_index,
+    csr_tbl_key,
+    csr_tbl_mask,
+    csr_tbl_action,
+    lkp_tbl_done,
+    lkp_tbl_rd_valid,
+    lkp_tbl_rd_key,
+    lkp_tbl_rd_mask,
+    lkp_tbl_rd_action,
+    csr_st_valid,
+    sta_st_ready,
+    csr_st_op,
+    csr_st_index,
+    csr_st_fresh,
+    csr_st_rate_time,
+    sta_st_done,
+    sta_st_rd_fresh,
+    sta_st_rd_rate_time,
+    sta_st_rd_gen,
+    sta_ev_valid,
+    sta_ev_accept,
+    sta_ev_reason,
+    sta_ev_source,
+    sta_ev_state_idx,
+    ing_drop_valid,
+    ing_drop_reason,
+    ing_drop_source,
+    egr_drop_valid,
+    egr_sent_valid
+);
+
+  `include "cvy_defs.vh"
+  `include "cvy_regs.vh"
+
+  localparam [31:0] IRQ_BITS = 32'd1 << IRQ_CMD_DONE_BIT;
+
+  input wire clk;
+  input wire rst_n;
+  input wire apb_psel;
+  input wire apb_penable;
+  input wire apb_pwrite;
+  input wire [APB_ADDR_W-1:0] apb_paddr;
+  input wire [32-1:0] apb_pwdata;
+  input wire [4-1:0] apb_pstrb;
+  input wire [3-1:0] apb_pprot;
+  output wire apb_pready;
+  output reg [32-1:0] apb_prdata;
+  output reg apb_pslverr;
+  output reg irq;
+  input wire [TIME_W-1:0] time_ns;
+  input wire time_step;
+  input wire buf_init_done;
+  input wire [CELL_IDX_W:0] buf_free_count;
+  input wire lkp_init_done;
+  input wire sta_init_done;
+  input wire rel_init_done;
+  input wire egr_init_done;
+  output reg init_done;
+  output wire [15:0] cfg_tun_etype;
+  output wire [15:0] cfg_tun_udp_port;
+  output wire cfg_tun_etype_en;
+  output wire cfg_tun_udp_en;
+  output wire [NUM_ETH-1:0] cfg_pack_en;
+  output wire [31:0] cfg_flush_ns;
+  output wire [NUM_ETH*4-1:0] cfg_port_speed;
+  output wire [NUM_ETH-1:0] cfg_tpl_udp;
+  output wire [NUM_ETH-1:0] cfg_tpl_vlan_en;
+  output wire [NUM_ETH*ETH_CLASS_W-1:0] cfg_tpl_class;
+  output wire [NUM_ETH*48-1:0] cfg_tpl_dmac;
+  output wire [NUM_ETH*48-1:0] cfg_tpl_smac;
+  output wire [NUM_ETH*VID_W-1:0] cfg_tpl_vid;
+  output wire [NUM_ETH*PCP_W-1:0] cfg_tpl_pcp;
+  output wire [NUM_ETH*32-1:0] cfg_tpl_ip_src;
+  output wire [NUM_ETH*32-1:0] cfg_tpl_ip_dst;
+  output wire [NUM_ETH*16-1:0] cfg_tpl_udp_src;
+  output wire [NUM_ETH*8-1:0] cfg_tpl_ttl;
+  output wire [NUM_ETH*8-1:0] cfg_tpl_tos;
+  output wire csr_tbl_valid;
+  input wire lkp_tbl_ready;
+  output wire [TBL_OP_W-1:0] csr_tbl_op;
+  output wire [TBL_TGT_W-1:0] csr_tbl_target;
+  output wire [TBL_IDX_W-1:0] csr_tbl_index;
+  output wire [KEY_W-1:0] csr_tbl_key;
+  output wire [KEY_W-1:0] csr_tbl_mask;
+  output wire [ACT_W-1:0] csr_tbl_action;
+  input wire lkp_tbl_done;
+  input wire lkp_tbl_rd_valid;
+  input wire [KEY_W-1:0] lkp_tbl_rd_key;
+  input wire [KEY_W-1:0] lkp_tbl_rd_mask;
+  input wire [ACT_W-1:0] lkp_tbl_rd_action;
+  output wire csr_st_valid;
+  input wire sta_st_ready;
+  output wire [ST_OP_W-1:0] csr_st_op;
+  output wire [STATE_IDX_W-1:0] csr_st_index;
+  output wire [FRESH_W-1:0] csr_st_fresh;
+  output wire [RATE_TIME_W-1:0] csr_st_rate_time;
+  input wire sta_st_done;
+  input wire [FRESH_W-1:0] sta_st_rd_fresh;
+  input wire [RATE_TIME_W-1:0] sta_st_rd_rate_time;
+  input wire [GEN_W-1:0] sta_st_rd_gen;
+  input wire sta_ev_valid;
+  input wire sta_ev_accept;
+  input wire [REASON_W-1:0] sta_ev_reason;
+  input wire [PORT_W-1:0] sta_ev_source;
+  input wire [STATE_IDX_W-1:0] sta_ev_state_idx;
+  input wire ing_drop_valid;
+  input wire [REASON_W-1:0] ing_drop_reason;
+  input wire [PORT_W-1:0] ing_drop_source;
+  input wire [NUM_PORT-1:0] egr_drop_valid;
+  input wire [NUM_PORT-1:0] egr_sent_valid;
+
+  wire setup;
+  wire access;
+  wire wr_en;
+  wire cmd_addr;
+  wire cmd_refused;
+  reg [APB_DATA_W-1:0] rd_data;
+  reg rd_hit;
+  reg [31:0] irq_status_q;
+  reg [31:0] irq_enable_q;
+  wire [31:0] new_word;
+
+  wire cfg_hit;
+  wire [APB_DATA_W-1:0] cfg_data;
+  wire cmd_hit;
+  wire [APB_DATA_W-1:0] cmd_data;
+  wire cnt_hit;
+  wire [APB_DATA_W-1:0] cnt_data;
+  wire unused_inputs;
+  wire tbl_busy;
+  wire st_busy;
+  wire cmd_valid;
+  wire cmd_done;
+
+  function [31:0] merge;
+    input [31:0] old;
+    input [31:0] data;
+    input [3:0] lanes;
+    reg [31:0] lane_mask;
+    begin
+      lane_mask = {{8{lanes[3]}}, {8{lanes[2]}}, {8{lanes[1]}}, {8{lanes[0]}}};
+      merge = (data & lane_mask) | (old & ~lane_mask);
+    end
+  endfunction
+
+  // time, protection and per-event detail are not used by any register
+  assign unused_inputs = ^{time_ns, time_step, apb_pprot, sta_ev_source, sta_ev_state_idx,
+      ing_drop_source, egr_sent_valid};
+
+  // apb: decode and read in the setup phase, answer from flops in the access phase
+  assign apb_pready = 1'b1;
+  assign setup = apb_psel && !apb_penable;
+  assign access = apb_psel && apb_penable;
+  assign wr_en = access && apb_pwrite && !apb_pslverr;
+  assign cmd_addr = apb_paddr == REG_TBL_CMD || apb_paddr == REG_ST_CMD;
+  assign cmd_refused = apb_pwrite && cmd_addr && (tbl_busy || st_busy || !init_done);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_prdata  <= {APB_DATA_W{1'b0}};
+      apb_pslverr <= 1'b0;
+    end else if (setup) begin
+      apb_prdata  <= (rd_hit && !apb_pwrite) ? rd_data : {APB_DATA_W{1'b0}};
+      apb_pslverr <= !rd_hit || cmd_refused;
+    end else begin
+      apb_prdata  <= {APB_DATA_W{1'b0}};
+      apb_pslverr <= 1'b0;
+    end
+  end
+
+  // status and interrupt
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_done <= 1'b0;
+    end else begin
+      init_done <= buf_init_done && lkp_init_done && sta_init_done && rel_init_done && egr_init_done;
+    end
+  end
+
+  assign new_word = merge(rd_data, apb_pwdata, apb_pstrb);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_status_q <= 32'd0;
+      irq_enable_q <= 32'd0;
+      irq <= 1'b0;
+    end else begin
+      if (cmd_done) begin
+        irq_status_q[IRQ_CMD_DONE_BIT] <= 1'b1;
+      end else if (wr_en && apb_paddr == REG_IRQ_STATUS) begin
+        irq_status_q <= irq_status_q & ~(merge(32'd0, apb_pwdata, apb_pstrb) & IRQ_BITS);
+      end
+      if (wr_en && apb_paddr == REG_IRQ_ENABLE) begin
+        irq_enable_q <= new_word & IRQ_BITS;
+      end
+      irq <= |(irq_status_q & irq_enable_q);
+    end
+  end
+
+  // read mux
+  always @* begin
+    rd_hit  = 1'b1;
+    rd_data = {APB_DATA_W{1'b0}};
+    case (apb_paddr)
+      REG_ID: rd_data = ID_VALUE;
+      REG_VERSION: rd_data = VERSION_VALUE;
+      REG_STATUS: begin
+        rd_data[STATUS_INIT_DONE_BIT] = init_done;
+        rd_data[STATUS_CMD_BUSY_BIT]  = tbl_busy || !init_done;
+        rd_data[STATUS_CMD_VALID_BIT] = cmd_valid;
+        rd_data[STATUS_ST_BUSY_BIT]   = st_busy || !init_done;
+      end
+      REG_FREE_CELLS: rd_data[CELL_IDX_W:0] = buf_free_count;
+      REG_IRQ_STATUS: rd_data = irq_status_q;
+      REG_IRQ_ENABLE: rd_data = irq_enable_q;
+      default: begin
+        rd_hit  = cfg_hit || cmd_hit || cnt_hit;
+        rd_data = cfg_data | cmd_data | cnt_data;
+      end
+    endcase
+  end
+
+  cvy_csr_cfg u_cfg (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(wr_en),
+      .addr(apb_paddr),
+      .wdata(apb_pwdata),
+      .strb(apb_pstrb),
+      .rd_hit(cfg_hit),
+      .rd_data(cfg_data),
+      .cfg_tun_etype(cfg_tun_etype),
+      .cfg_tun_udp_port(cfg_tun_udp_port),
+      .cfg_tun_etype_en(cfg_tun_etype_en),
+      .cfg_tun_udp_en(cfg_tun_udp_en),
+      .cfg_pack_en(cfg_pack_en),
+      .cfg_flush_ns(cfg_flush_ns),
+      .cfg_port_speed(cfg_port_speed),
+      .cfg_tpl_udp(cfg_tpl_udp),
+      .cfg_tpl_vlan_en(cfg_tpl_vlan_en),
+      .cfg_tpl_class(cfg_tpl_class),
+      .cfg_tpl_dmac(cfg_tpl_dmac),
+      .cfg_tpl_smac(cfg_tpl_smac),
+      .cfg_tpl_vid(cfg_tpl_vid),
+      .cfg_tpl_pcp(cfg_tpl_pcp),
+      .cfg_tpl_ip_src(cfg_tpl_ip_src),
+      .cfg_tpl_ip_dst(cfg_tpl_ip_dst),
+      .cfg_tpl_udp_src(cfg_tpl_udp_src),
+      .cfg_tpl_ttl(cfg_tpl_ttl),
+      .cfg_tpl_tos(cfg_tpl_tos)
+  );
+
+  cvy_csr_cmd u_cmd (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(wr_en),
+      .addr(apb_paddr),
+      .wdata(apb_pwdata),
+      .strb(apb_pstrb),
+      .rd_hit(cmd_hit),
+      .rd_data(cmd_data),
+      .tbl_busy(tbl_busy),
+      .st_busy(st_busy),
+      .cmd_valid(cmd_valid),
+      .cmd_done(cmd_done),
+      .csr_tbl_valid(csr_tbl_valid),
+      .lkp_tbl_ready(lkp_tbl_ready),
+      .csr_tbl_op(csr_tbl_op),
+      .csr_tbl_target(csr_tbl_target),
+      .csr_tbl_index(csr_tbl_index),
+      .csr_tbl_key(csr_tbl_key),
+      .csr_tbl_mask(csr_tbl_mask),
+      .csr_tbl_action(csr_tbl_action),
+      .lkp_tbl_done(lkp_tbl_done),
+      .lkp_tbl_rd_valid(lkp_tbl_rd_valid),
+      .lkp_tbl_rd_key(lkp_tbl_rd_key),
+      .lkp_tbl_rd_mask(lkp_tbl_rd_mask),
+      .lkp_tbl_rd_action(lkp_tbl_rd_action),
+      .csr_st_valid(csr_st_valid),
+      .sta_st_ready(sta_st_ready),
+      .csr_st_op(csr_st_op),
+      .csr_st_index(csr_st_index),
+      .csr_st_fresh(csr_st_fresh),
+      .csr_st_rate_time(csr_st_rate_time),
+      .sta_st_done(sta_st_done),
+      .sta_st_rd_fresh(sta_st_rd_fresh),
+      .sta_st_rd_rate_time(sta_st_rd_rate_time),
+      .sta_st_rd_gen(sta_st_rd_gen)
+  );
+
+  cvy_csr_cnt u_cnt (
+      .clk(clk),
+      .rst_n(rst_n),
+      .addr(apb_paddr),
+      .rd_hit(cnt_hit),
+      .rd_data(cnt_data),
+      .sta_ev_valid(sta_ev_valid),
+      .sta_ev_accept(sta_ev_accept),
+      .sta_ev_reason(sta_ev_reason),
+      .ing_drop_valid(ing_drop_valid),
+      .ing_drop_reason(ing_drop_reason),
+      .egr_drop_valid(egr_drop_valid)
+  );
+
+endmodule

@@ -1,0 +1,115 @@
+module cvy_csr_chk (
+    clk,
+    rst_n,
+    apb_psel,
+    apb_penable,
+    apb_pready,
+    apb_prdata,
+    apb_pslverr,
+    irq,
+    buf_init_done,
+    lkp_init_done,
+    sta_init_done,
+    rel_init_done,
+    egr_init_done,
+    init_done,
+    csr_tbl_valid,
+    lkp_tbl_ready,
+    csr_tbl_op,
+    csr_tbl_target,
+    csr_tbl_index,
+    lkp_tbl_done,
+    csr_st_valid,
+    sta_st_ready,
+    csr_st_op,
+    csr_st_index,
+    sta_st_done,
+    tbl_busy,
+    st_busy,
+    irq_status_q,
+    irq_enable_q
+);
+
+  `include "cvy_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic apb_psel;
+  input logic apb_penable;
+  input logic apb_pready;
+  input logic [APB_DATA_W-1:0] apb_prdata;
+  input logic apb_pslverr;
+  input logic irq;
+  input logic buf_init_done;
+  input logic lkp_init_done;
+  input logic sta_init_done;
+  input logic rel_init_done;
+  input logic egr_init_done;
+  input logic init_done;
+  input logic csr_tbl_valid;
+  input logic lkp_tbl_ready;
+  input logic [TBL_OP_W-1:0] csr_tbl_op;
+  input logic [TBL_TGT_W-1:0] csr_tbl_target;
+  input logic [TBL_IDX_W-1:0] csr_tbl_index;
+  input logic lkp_tbl_done;
+  input logic csr_st_valid;
+  input logic sta_st_ready;
+  input logic [ST_OP_W-1:0] csr_st_op;
+  input logic [STATE_IDX_W-1:0] csr_st_index;
+  input logic sta_st_done;
+  input logic tbl_busy;
+  input logic st_busy;
+  input logic [31:0] irq_status_q;
+  input logic [31:0] irq_enable_q;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // apb
+  always_ready :
+  assert property (apb_pready);
+  answer_in_access :
+  assert property (!(apb_psel && apb_penable) |-> !apb_pslverr && apb_prdata == '0);
+
+  // init_done follows every unit one cycle later
+  init_combined :
+  assert property (init_done == $past(
+      buf_init_done && lkp_init_done && sta_init_done && rel_init_done && egr_init_done
+  ));
+
+  // command requests hold until taken, one command at a time
+  tbl_hold :
+  assert property (csr_tbl_valid && !lkp_tbl_ready |=> csr_tbl_valid && $stable(
+      csr_tbl_op
+  ) && $stable(
+      csr_tbl_target
+  ) && $stable(
+      csr_tbl_index
+  ));
+  st_hold :
+  assert property (csr_st_valid && !sta_st_ready |=> csr_st_valid && $stable(
+      csr_st_op
+  ) && $stable(
+      csr_st_index
+  ));
+  tbl_request_busy :
+  assert property (csr_tbl_valid |-> tbl_busy);
+  st_request_busy :
+  assert property (csr_st_valid |-> st_busy);
+  tbl_done_expected :
+  assert property (lkp_tbl_done |-> tbl_busy && !csr_tbl_valid);
+  st_done_expected :
+  assert property (sta_st_done |-> st_busy && !csr_st_valid);
+  one_command :
+  assert property (!(tbl_busy && st_busy));
+  start_after_init :
+  assert property ($rose(tbl_busy) || $rose(st_busy) |-> init_done);
+
+  // interrupt level
+  irq_level :
+  assert property (irq == $past(|(irq_status_q & irq_enable_q)));
+
+endmodule
+
+bind cvy_csr cvy_csr_chk u_csr_chk (.*);
