@@ -420,8 +420,8 @@ time stamp is the low 32 bits of its native start-of-frame stamp, or the
 stamp it arrived with from a tunnel.
 
 Security profile, rate profile and fixed-delay release are part of the
-action. Their checks are described in the sections on MAC verification,
-rate enforcement and release.
+action. Their checks are described in the sections on rate enforcement,
+freshness and MAC, and fixed-delay release.
 
 Egress
 ------
@@ -468,6 +468,65 @@ protocol 17, the header checksum, ``TPL_IP_SRC`` and ``TPL_IP_DST``. The UDP
 header has source port ``TPL_UDP.SPORT``, destination port
 ``TUN_CFG.UDP_PORT``, the UDP length and checksum 0. Frames shorter than 60
 bytes are padded.
+
+Rate enforcement
+----------------
+
+Each action names one of 16 rate profiles. A profile is off, a token bucket
+counted in bytes or in PDUs, or a minimum interval. The check uses the
+start stamp, so the PDUs of one tunnel frame share one time.
+
+The bucket is kept in virtual-time form. Each route stores a time ``S``, the
+time at which its bucket would be empty. A PDU at time ``t`` with cost ``c``
+(its length times the profile's time per byte, or the profile's time per
+PDU) passes when ``S <= t + tau - c``, where ``tau`` is the burst expressed
+as time, and then ``S`` becomes ``max(S, t) + c``. A PDU whose cost exceeds
+``tau`` never passes, because a bucket of that size can never hold it. The
+minimum-interval mode is the same rule with ``tau = c`` equal to the
+interval, so a minimum-interval route accepts at most one PDU of a tunnel
+frame. A stored time beyond ``t + tau`` can only follow a backward time
+step, and the route is then treated as idle (``S`` is taken as ``t``). A
+dropped PDU leaves ``S`` unchanged.
+
+Freshness and MAC
+-----------------
+
+A secured PDU's data is the payload, then the truncated freshness (0 to 4
+bytes, the value in the low bits), then the truncated MAC (3 to 16 bytes),
+as the security profile gives. The MAC is AES-128-CMAC, under the action's
+key, over the 16-bit data ID, the payload and the 64-bit full freshness
+value, all big-endian. The received MAC is compared with the leading bytes
+of the tag in constant time.
+
+The outcome is defined sequentially per route. Each PDU is reconstructed
+against the route's committed freshness ``L`` after every older PDU of the
+route has its outcome. The candidate ``V`` is the smallest value above ``L``
+whose low bits equal the received bits (``L + 1`` when no bits are sent).
+The PDU fails freshness when ``V - L`` exceeds the profile's window, and
+MAC when the tag over ``V`` differs. An accepted PDU sets the freshness to
+``V``. A rejected PDU changes no state.
+
+The hardware computes MACs ahead of commit against a predicted reference:
+the candidate of the youngest older uncommitted PDU of the same route, or
+the committed value. A PDU whose candidate already exceeds its predicted
+reference by more than the window is certain to fail and is never used as
+a prediction. When a PDU fails its MAC, the younger uncommitted PDUs of its
+route that were predicted through it are predicted again from the
+committed value and recomputed at once, so one bad PDU costs a bounded
+number of block passes and does not slow the PDUs behind it one by one.
+The outcome always equals the sequential definition.
+
+Fixed-delay release
+-------------------
+
+A route marked delayed releases each accepted frame at its end stamp plus
+the delay of its class (eight classes, 500 ns to 20 us, registers
+``DELAY``). A frame reaches
+its egress queue within one cycle of that time, plus one cycle for each
+other frame due at the same egress in the same cycle. Frames due together
+are released in consecutive cycles at each egress, and a busy egress never
+delays another. At a time step every held frame is released at once, and a
+frame whose stamps carry an older epoch is released on arrival.
 
 Outcomes and drop reasons
 -------------------------
@@ -587,6 +646,12 @@ honored on read-write registers.
      - RW
      - 0
      - 3:0 PACK per Ethernet port, 8 ETYPE_EN, 9 UDP_EN
+   * - 0x0270 + 4 k
+     - DELAY
+     - RW
+     - 500 * 2^k, at most 20000
+     - delay of class ``k`` (0 to 7) in ns, used as 500 below 500 and as
+       20000 above 20000
    * - 0x0100 + 0x40 p
      - PORT_SPEED
      - RW

@@ -11,6 +11,7 @@
 #define CVY_REG_TUN_CFG 0x0020u
 #define CVY_REG_TUN_FLUSH 0x0024u
 #define CVY_REG_TUN_CTRL 0x0028u
+#define CVY_REG_DELAY_BASE 0x0270u
 
 /* per ethernet port block */
 #define CVY_REG_PORT_BASE 0x0100u
@@ -85,6 +86,8 @@
 #define CVY_TUN_ETYPE_RESET 0x88b5u
 #define CVY_TUN_UDP_PORT_RESET 49152u
 #define CVY_TUN_FLUSH_RESET 10000u
+#define CVY_DELAY_MIN_NS 500u
+#define CVY_DELAY_MAX_NS 20000u
 #define CVY_PORT_SPEED_RESET 10u
 #define CVY_TPL_TTL_RESET 64u
 

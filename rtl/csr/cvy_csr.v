@@ -40,6 +40,7 @@ module cvy_csr (
     cfg_tpl_udp_src,
     cfg_tpl_ttl,
     cfg_tpl_tos,
+    cfg_delay_ns,
     csr_tbl_valid,
     lkp_tbl_ready,
     csr_tbl_op,
@@ -121,6 +122,7 @@ module cvy_csr (
   output wire [NUM_ETH*16-1:0] cfg_tpl_udp_src;
   output wire [NUM_ETH*8-1:0] cfg_tpl_ttl;
   output wire [NUM_ETH*8-1:0] cfg_tpl_tos;
+  output wire [DELAY_CLASSES*32-1:0] cfg_delay_ns;
   output wire csr_tbl_valid;
   input wire lkp_tbl_ready;
   output wire [TBL_OP_W-1:0] csr_tbl_op;
@@ -293,7 +295,8 @@ module cvy_csr (
       .cfg_tpl_ip_dst(cfg_tpl_ip_dst),
       .cfg_tpl_udp_src(cfg_tpl_udp_src),
       .cfg_tpl_ttl(cfg_tpl_ttl),
-      .cfg_tpl_tos(cfg_tpl_tos)
+      .cfg_tpl_tos(cfg_tpl_tos),
+      .cfg_delay_ns(cfg_delay_ns)
   );
 
   cvy_csr_cmd u_cmd (

@@ -25,7 +25,8 @@ module cvy_csr_cfg (
     cfg_tpl_ip_dst,
     cfg_tpl_udp_src,
     cfg_tpl_ttl,
-    cfg_tpl_tos
+    cfg_tpl_tos,
+    cfg_delay_ns
 );
 
   `include "cvy_defs.vh"
@@ -73,6 +74,7 @@ module cvy_csr_cfg (
   output reg [NUM_ETH*16-1:0] cfg_tpl_udp_src;
   output reg [NUM_ETH*8-1:0] cfg_tpl_ttl;
   output reg [NUM_ETH*8-1:0] cfg_tpl_tos;
+  output wire [DELAY_CLASSES*32-1:0] cfg_delay_ns;
 
   reg [31:0] tun_cfg_q;
   reg [31:0] tun_flush_q;
@@ -80,6 +82,7 @@ module cvy_csr_cfg (
   reg etype_en_q;
   reg udp_en_q;
   reg [NUM_ETH*4-1:0] port_speed_q;
+  reg [DELAY_CLASSES*32-1:0] delay_q;
 
   wire port_block;
   wire [PORT_SEL_W-1:0] port;
@@ -133,6 +136,28 @@ module cvy_csr_cfg (
   assign cfg_tun_udp_en = udp_en_q;
   assign cfg_pack_en = pack_q;
   assign cfg_flush_ns = tun_flush_q;
+
+  // delay classes, 500 ns doubling per class up to 20 us
+  genvar class_index;
+  generate
+    for (class_index = 0; class_index < DELAY_CLASSES; class_index = class_index + 1) begin : g_delay
+      localparam [31:0] DELAY_RESET = (DELAY_MIN_NS << class_index) > DELAY_MAX_NS ?
+          DELAY_MAX_NS : (DELAY_MIN_NS << class_index);
+      wire [31:0] stored;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          delay_q[class_index*32+:32] <= DELAY_RESET;
+        end else if (wr_en && addr == REG_DELAY_BASE + 4 * class_index) begin
+          delay_q[class_index*32+:32] <= new_word;
+        end
+      end
+
+      assign stored = delay_q[class_index*32+:32];
+      assign cfg_delay_ns[class_index*32+:32] =
+          stored < DELAY_MIN_NS ? DELAY_MIN_NS : (stored > DELAY_MAX_NS ? DELAY_MAX_NS : stored);
+    end
+  endgenerate
 
   // per-port templates
   genvar index;
@@ -229,6 +254,14 @@ module cvy_csr_cfg (
       case (addr)
         REG_TUN_CFG: rd_data = tun_cfg_q;
         REG_TUN_FLUSH: rd_data = tun_flush_q;
+        REG_DELAY_BASE + 16'h0000: rd_data = delay_q[0*32+:32];
+        REG_DELAY_BASE + 16'h0004: rd_data = delay_q[1*32+:32];
+        REG_DELAY_BASE + 16'h0008: rd_data = delay_q[2*32+:32];
+        REG_DELAY_BASE + 16'h000c: rd_data = delay_q[3*32+:32];
+        REG_DELAY_BASE + 16'h0010: rd_data = delay_q[4*32+:32];
+        REG_DELAY_BASE + 16'h0014: rd_data = delay_q[5*32+:32];
+        REG_DELAY_BASE + 16'h0018: rd_data = delay_q[6*32+:32];
+        REG_DELAY_BASE + 16'h001c: rd_data = delay_q[7*32+:32];
         REG_TUN_CTRL: begin
           rd_data[TUN_CTRL_PACK_LSB+:NUM_ETH] = pack_q;
           rd_data[TUN_CTRL_ETYPE_EN_BIT] = etype_en_q;

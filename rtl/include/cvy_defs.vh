@@ -76,6 +76,7 @@ localparam PROF_W = 4;
 localparam KEY_IDX_W = 6;
 localparam DATA_ID_W = 16;
 localparam DELAY_CLASS_W = 3;
+localparam DELAY_CLASSES = 8;
 localparam ETH_CLASS_W = 2;
 localparam STATE_IDX_W = 13;
 localparam NUM_STATE = 4184;

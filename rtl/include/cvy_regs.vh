@@ -8,6 +8,7 @@ localparam REG_IRQ_ENABLE = 16'h0014;
 localparam REG_TUN_CFG = 16'h0020;
 localparam REG_TUN_FLUSH = 16'h0024;
 localparam REG_TUN_CTRL = 16'h0028;
+localparam REG_DELAY_BASE = 16'h0270;
 
 // per ethernet port block: base + port * stride
 localparam REG_PORT_BASE = 16'h0100;
@@ -79,3 +80,5 @@ localparam TUN_UDP_PORT_RESET = 16'd49152;
 localparam TUN_FLUSH_RESET = 32'd10000;
 localparam PORT_SPEED_RESET = 4'd10;
 localparam TPL_TTL_RESET = 8'd64;
+localparam DELAY_MIN_NS = 32'd500;
+localparam DELAY_MAX_NS = 32'd20000;
