@@ -646,12 +646,6 @@ honored on read-write registers.
      - RW
      - 0
      - 3:0 PACK per Ethernet port, 8 ETYPE_EN, 9 UDP_EN
-   * - 0x0270 + 4 k
-     - DELAY
-     - RW
-     - 500 * 2^k, at most 20000
-     - delay of class ``k`` (0 to 7) in ns, used as 500 below 500 and as
-       20000 above 20000
    * - 0x0100 + 0x40 p
      - PORT_SPEED
      - RW
@@ -752,6 +746,12 @@ honored on read-write registers.
      - RO
      - 0
      - 3:0 generation read back
+   * - 0x0270 + 4 k
+     - DELAY
+     - RW
+     - 500 * 2^k, at most 20000
+     - delay of class ``k`` (0 to 7) in ns, used as 500 below 500 and as
+       20000 above 20000
    * - 0x0400 + 4 r
      - DROP_CNT
      - RO
