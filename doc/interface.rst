@@ -472,9 +472,17 @@ bytes are padded.
 Rate enforcement
 ----------------
 
-Each action names one of 16 rate profiles. A profile is off, a token bucket
-counted in bytes or in PDUs, or a minimum interval. The check uses the
-start stamp, so the PDUs of one tunnel frame share one time.
+Each action names one of 16 rate profiles. A profile is off (mode 0), a
+token bucket counted in bytes (mode 1) or in PDUs (mode 2), or a minimum
+interval (mode 3). ``RATE_COST`` is the time per byte, the time per PDU or
+the interval, in units of 2^-16 ns. ``RATE_BURST`` is the burst ``tau`` in
+ns, and the minimum interval ignores it. The check uses the start stamp, so
+the PDUs of one tunnel frame share one time. A PDU's length is its data
+length, and an Ethernet frame's length is its length as received.
+
+Times in the route state are 64 bits: 48 bits of ns and 16 bits of
+fraction, compared modulo 2^64 as signed differences, so a route idle for
+more than about 39 hours is also treated as idle.
 
 The bucket is kept in virtual-time form. Each route stores a time ``S``, the
 time at which its bucket would be empty. A PDU at time ``t`` with cost ``c``
@@ -486,7 +494,8 @@ minimum-interval mode is the same rule with ``tau = c`` equal to the
 interval, so a minimum-interval route accepts at most one PDU of a tunnel
 frame. A stored time beyond ``t + tau`` can only follow a backward time
 step, and the route is then treated as idle (``S`` is taken as ``t``). A
-dropped PDU leaves ``S`` unchanged.
+dropped PDU leaves ``S`` unchanged. The rate check is the last check at
+commit, so a PDU dropped for any other reason does not consume its bucket.
 
 Freshness and MAC
 -----------------
@@ -752,6 +761,21 @@ honored on read-write registers.
      - 500 * 2^k, at most 20000
      - delay of class ``k`` (0 to 7) in ns, used as 500 below 500 and as
        20000 above 20000
+   * - 0x0300 + 0x10 n
+     - RATE_MODE
+     - RW
+     - 0
+     - 1:0 mode of rate profile ``n`` (0 to 15)
+   * - 0x0304 + 0x10 n
+     - RATE_COST
+     - RW
+     - 0
+     - cost in units of 2^-16 ns
+   * - 0x0308 + 0x10 n
+     - RATE_BURST
+     - RW
+     - 0
+     - burst in ns
    * - 0x0400 + 4 r
      - DROP_CNT
      - RO

@@ -12,6 +12,11 @@
 #define CVY_REG_TUN_FLUSH 0x0024u
 #define CVY_REG_TUN_CTRL 0x0028u
 #define CVY_REG_DELAY_BASE 0x0270u
+#define CVY_REG_RATE_BASE 0x0300u
+#define CVY_REG_RATE_STRIDE 0x0010u
+#define CVY_REG_RATE_MODE 0x0000u
+#define CVY_REG_RATE_COST 0x0004u
+#define CVY_REG_RATE_BURST 0x0008u
 
 /* per ethernet port block */
 #define CVY_REG_PORT_BASE 0x0100u

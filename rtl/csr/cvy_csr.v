@@ -41,6 +41,9 @@ module cvy_csr (
     cfg_tpl_ttl,
     cfg_tpl_tos,
     cfg_delay_ns,
+    cfg_rate_mode,
+    cfg_rate_cost,
+    cfg_rate_burst,
     csr_tbl_valid,
     lkp_tbl_ready,
     csr_tbl_op,
@@ -123,6 +126,9 @@ module cvy_csr (
   output wire [NUM_ETH*8-1:0] cfg_tpl_ttl;
   output wire [NUM_ETH*8-1:0] cfg_tpl_tos;
   output wire [DELAY_CLASSES*32-1:0] cfg_delay_ns;
+  output wire [NUM_PROF*RATE_MODE_W-1:0] cfg_rate_mode;
+  output wire [NUM_PROF*RATE_COST_W-1:0] cfg_rate_cost;
+  output wire [NUM_PROF*RATE_BURST_W-1:0] cfg_rate_burst;
   output wire csr_tbl_valid;
   input wire lkp_tbl_ready;
   output wire [TBL_OP_W-1:0] csr_tbl_op;
@@ -296,7 +302,10 @@ module cvy_csr (
       .cfg_tpl_udp_src(cfg_tpl_udp_src),
       .cfg_tpl_ttl(cfg_tpl_ttl),
       .cfg_tpl_tos(cfg_tpl_tos),
-      .cfg_delay_ns(cfg_delay_ns)
+      .cfg_delay_ns(cfg_delay_ns),
+      .cfg_rate_mode(cfg_rate_mode),
+      .cfg_rate_cost(cfg_rate_cost),
+      .cfg_rate_burst(cfg_rate_burst)
   );
 
   cvy_csr_cmd u_cmd (

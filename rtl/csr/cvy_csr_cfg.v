@@ -26,7 +26,10 @@ module cvy_csr_cfg (
     cfg_tpl_udp_src,
     cfg_tpl_ttl,
     cfg_tpl_tos,
-    cfg_delay_ns
+    cfg_delay_ns,
+    cfg_rate_mode,
+    cfg_rate_cost,
+    cfg_rate_burst
 );
 
   `include "cvy_defs.vh"
@@ -46,6 +49,9 @@ module cvy_csr_cfg (
   localparam PORT_SEL_W = $clog2(NUM_ETH);
   localparam [APB_ADDR_W-1:0] PORT_END = REG_PORT_BASE + NUM_ETH * REG_PORT_STRIDE;
   localparam [APB_ADDR_W-1:0] OFFSET_MASK = REG_PORT_STRIDE - 1;
+  localparam PROF_SHIFT = $clog2(REG_RATE_STRIDE);
+  localparam [APB_ADDR_W-1:0] RATE_END = REG_RATE_BASE + NUM_PROF * REG_RATE_STRIDE;
+  localparam [APB_ADDR_W-1:0] RATE_OFFSET_MASK = REG_RATE_STRIDE - 1;
 
   input wire clk;
   input wire rst_n;
@@ -75,6 +81,9 @@ module cvy_csr_cfg (
   output reg [NUM_ETH*8-1:0] cfg_tpl_ttl;
   output reg [NUM_ETH*8-1:0] cfg_tpl_tos;
   output wire [DELAY_CLASSES*32-1:0] cfg_delay_ns;
+  output reg [NUM_PROF*RATE_MODE_W-1:0] cfg_rate_mode;
+  output reg [NUM_PROF*RATE_COST_W-1:0] cfg_rate_cost;
+  output reg [NUM_PROF*RATE_BURST_W-1:0] cfg_rate_burst;
 
   reg [31:0] tun_cfg_q;
   reg [31:0] tun_flush_q;
@@ -88,6 +97,9 @@ module cvy_csr_cfg (
   wire [PORT_SEL_W-1:0] port;
   wire [APB_ADDR_W-1:0] offset;
   wire [31:0] new_word;
+  wire rate_block;
+  wire [PROF_W-1:0] profile;
+  wire [APB_ADDR_W-1:0] rate_offset;
 
   function [31:0] merge;
     input [31:0] old;
@@ -103,6 +115,9 @@ module cvy_csr_cfg (
   assign port_block = addr >= REG_PORT_BASE && addr < PORT_END;
   assign port = addr[PORT_SHIFT+:PORT_SEL_W];
   assign offset = addr & OFFSET_MASK;
+  assign rate_block = addr >= REG_RATE_BASE && addr < RATE_END;
+  assign profile = addr[PROF_SHIFT+:PROF_W];
+  assign rate_offset = addr & RATE_OFFSET_MASK;
 
   // byte lanes not written keep the value read back
   assign new_word = merge(rd_data, wdata, strb);
@@ -156,6 +171,33 @@ module cvy_csr_cfg (
       assign stored = delay_q[class_index*32+:32];
       assign cfg_delay_ns[class_index*32+:32] =
           stored < DELAY_MIN_NS ? DELAY_MIN_NS : (stored > DELAY_MAX_NS ? DELAY_MAX_NS : stored);
+    end
+  endgenerate
+
+  // rate profiles
+  genvar profile_index;
+  generate
+    for (profile_index = 0; profile_index < NUM_PROF; profile_index = profile_index + 1) begin : g_rate
+      wire profile_wr;
+
+      assign profile_wr = wr_en && rate_block && profile == profile_index;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          cfg_rate_mode[profile_index*RATE_MODE_W+:RATE_MODE_W] <= RATE_OFF;
+          cfg_rate_cost[profile_index*RATE_COST_W+:RATE_COST_W] <= {RATE_COST_W{1'b0}};
+          cfg_rate_burst[profile_index*RATE_BURST_W+:RATE_BURST_W] <= {RATE_BURST_W{1'b0}};
+        end else if (profile_wr) begin
+          case (rate_offset)
+            REG_RATE_MODE:
+            cfg_rate_mode[profile_index*RATE_MODE_W+:RATE_MODE_W] <= new_word[RATE_MODE_W-1:0];
+            REG_RATE_COST: cfg_rate_cost[profile_index*RATE_COST_W+:RATE_COST_W] <= new_word;
+            REG_RATE_BURST: cfg_rate_burst[profile_index*RATE_BURST_W+:RATE_BURST_W] <= new_word;
+            default: begin
+            end
+          endcase
+        end
+      end
     end
   endgenerate
 
@@ -248,6 +290,13 @@ module cvy_csr_cfg (
           rd_data[IP_TTL_LSB+:8] = cfg_tpl_ttl[port*8+:8];
           rd_data[IP_TOS_LSB+:8] = cfg_tpl_tos[port*8+:8];
         end
+        default: rd_hit = 1'b0;
+      endcase
+    end else if (rate_block) begin
+      case (rate_offset)
+        REG_RATE_MODE: rd_data[RATE_MODE_W-1:0] = cfg_rate_mode[profile*RATE_MODE_W+:RATE_MODE_W];
+        REG_RATE_COST: rd_data = cfg_rate_cost[profile*RATE_COST_W+:RATE_COST_W];
+        REG_RATE_BURST: rd_data = cfg_rate_burst[profile*RATE_BURST_W+:RATE_BURST_W];
         default: rd_hit = 1'b0;
       endcase
     end else begin

@@ -10,6 +10,13 @@ localparam REG_TUN_FLUSH = 16'h0024;
 localparam REG_TUN_CTRL = 16'h0028;
 localparam REG_DELAY_BASE = 16'h0270;
 
+// rate profiles: base + profile * stride
+localparam REG_RATE_BASE = 16'h0300;
+localparam REG_RATE_STRIDE = 16'h0010;
+localparam REG_RATE_MODE = 16'h0000;
+localparam REG_RATE_COST = 16'h0004;
+localparam REG_RATE_BURST = 16'h0008;
+
 // per ethernet port block: base + port * stride
 localparam REG_PORT_BASE = 16'h0100;
 localparam REG_PORT_STRIDE = 16'h0040;

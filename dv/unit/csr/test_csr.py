@@ -72,6 +72,16 @@ for _port in range(NUM_ETH):
     for _offset, _info in PORT_REGS.items():
         RW_REGS[port_reg(_port, _offset)] = _info
 
+DELAY_BASE = 0x0270
+for _class in range(8):
+    RW_REGS[DELAY_BASE + 4 * _class] = (0xFFFFFFFF, min(500 << _class, 20000))
+
+RATE_BASE = 0x0300
+for _profile in range(16):
+    RW_REGS[RATE_BASE + 0x10 * _profile] = (0x3, 0)
+    RW_REGS[RATE_BASE + 0x10 * _profile + 4] = (0xFFFFFFFF, 0)
+    RW_REGS[RATE_BASE + 0x10 * _profile + 8] = (0xFFFFFFFF, 0)
+
 # command registers are read-write too, but a write may start a command
 CMD_REGS = {TBL_CMD: 0x1FFF0033, ST_CMD: 0x1FFF0003}
 
@@ -644,3 +654,34 @@ async def test_counters(dut):
     dut.sta_ev_valid.value = 0
     await ClockCycles(dut.clk, 5)
     await bench.expect(ACCEPT_CNT, 3, "ACCEPT_CNT after wrapping")
+
+
+@cocotb.test()
+async def test_delay_and_rate_outputs(dut):
+    """Delay classes are clamped to 500 ns and 20 us; rate profiles reach their outputs."""
+    bench = CsrBench(dut)
+    await bench.start()
+    values = [0, 499, 500, 12345, 20000, 20001, 0xFFFFFFFF, 7000]
+    for klass, value in enumerate(values):
+        await bench.write(DELAY_BASE + 4 * klass, value)
+    await ClockCycles(dut.clk, 2)
+    delays = int(dut.cfg_delay_ns.value)
+    for klass, value in enumerate(values):
+        expected = min(max(value, 500), 20000)
+        seen = (delays >> (32 * klass)) & 0xFFFFFFFF
+        assert seen == expected, f"class {klass}: wrote {value}, output {seen}, expected {expected}"
+        await bench.expect(DELAY_BASE + 4 * klass, value, f"delay {klass} reads back as written")
+    modes, costs, bursts = [], [], []
+    for profile in range(16):
+        mode, cost, burst = random.randrange(4), random.getrandbits(32), random.getrandbits(32)
+        modes.append(mode)
+        costs.append(cost)
+        bursts.append(burst)
+        await bench.write(RATE_BASE + 0x10 * profile, mode)
+        await bench.write(RATE_BASE + 0x10 * profile + 4, cost)
+        await bench.write(RATE_BASE + 0x10 * profile + 8, burst)
+    await ClockCycles(dut.clk, 2)
+    for profile in range(16):
+        assert (int(dut.cfg_rate_mode.value) >> (2 * profile)) & 3 == modes[profile]
+        assert (int(dut.cfg_rate_cost.value) >> (32 * profile)) & 0xFFFFFFFF == costs[profile]
+        assert (int(dut.cfg_rate_burst.value) >> (32 * profile)) & 0xFFFFFFFF == bursts[profile]

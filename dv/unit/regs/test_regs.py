@@ -163,7 +163,11 @@ def test_arrayed_registers(includes, header):
 def test_map_has_no_overlap(includes):
     regs, defs = includes
     addresses = {}
-    singles = [name for name in regs if name.startswith("REG_") and "PORT" not in name and "TPL" not in name]
+    singles = [
+        name
+        for name in regs
+        if name.startswith("REG_") and "PORT" not in name and "TPL" not in name and "RATE" not in name
+    ]
     for name in singles:
         if name.endswith("_BASE"):
             continue
@@ -174,6 +178,14 @@ def test_map_has_no_overlap(includes):
             address = regs["REG_PORT_BASE"] + port * regs["REG_PORT_STRIDE"] + regs[name]
             addresses.setdefault(address, []).append(f"{name}[{port}]")
         assert max(regs[name] for name in port_regs) < regs["REG_PORT_STRIDE"]
+    rate_regs = [name for name in regs if name.startswith("REG_RATE_") and name not in ("REG_RATE_BASE", "REG_RATE_STRIDE")]
+    for profile in range(defs["NUM_PROF"]):
+        for name in rate_regs:
+            address = regs["REG_RATE_BASE"] + profile * regs["REG_RATE_STRIDE"] + regs[name]
+            addresses.setdefault(address, []).append(f"{name}[{profile}]")
+    assert max(regs[name] for name in rate_regs) < regs["REG_RATE_STRIDE"]
+    for klass in range(defs["DELAY_CLASSES"]):
+        addresses.setdefault(regs["REG_DELAY_BASE"] + 4 * klass, []).append(f"DELAY[{klass}]")
     for reason in range(1, defs["RSN_EGR_FULL"] + 1):
         addresses.setdefault(regs["REG_DROP_CNT_BASE"] + 4 * reason, []).append(f"DROP_CNT[{reason}]")
     for egress in range(defs["NUM_PORT"]):
