@@ -1,0 +1,240 @@
+RAM mapping
+===========
+
+Every memory of the design is an instance of ``cvy_ram_sp`` (one port) or
+``cvy_ram_tp`` (one read and one write port). In simulation and lint both
+wrappers hold a behavioral array. When the define ``CVY_MACROS`` is set for
+synthesis, an array of more than 4,096 bits is built from macros of the
+ASAP7 platform, ``fakeram7`` macros for ``cvy_ram_sp`` and ``fakeregfile``
+macros for ``cvy_ram_tp``. An array of 4,096 bits or fewer stays in flops in
+both builds.
+
+Wrapper ports
+-------------
+
+Neither wrapper has a reset, and the contents start unknown, so every user
+initializes its array by a sweep after reset.
+
+.. list-table:: ``cvy_ram_sp #(.DEPTH(D), .WIDTH(W))``
+   :header-rows: 1
+
+   * - port
+     - width
+     - function
+   * - ``clk``
+     - 1
+     - clock
+   * - ``en``
+     - 1
+     - access in this cycle
+   * - ``we``
+     - 1
+     - the access is a write
+   * - ``addr``
+     - clog2(D)
+     - word address
+   * - ``wdata``
+     - W
+     - write data
+   * - ``rdata``
+     - W
+     - data of the last read, valid the cycle after it; a write leaves it
+       unchanged
+
+.. list-table:: ``cvy_ram_tp #(.DEPTH(D), .WIDTH(W))``
+   :header-rows: 1
+
+   * - port
+     - width
+     - function
+   * - ``clk``
+     - 1
+     - clock of both ports
+   * - ``rd_en``, ``rd_addr``
+     - 1, clog2(D)
+     - read of one word
+   * - ``rd_data``
+     - W
+     - data of the last read, valid the cycle after it
+   * - ``wr_en``, ``wr_addr``, ``wr_data``
+     - 1, clog2(D), W
+     - write of one word
+
+A read and a write of the same address in one cycle of ``cvy_ram_tp``
+return the old word.
+
+Choice of macro
+---------------
+
+Each wrapper picks its macro from the ``DEPTH`` and ``WIDTH`` parameters
+with a constant function and a generate block. For every macro of its kind
+it counts the tiles, ceil(D / words) times ceil(W / bits), and charges each
+tile the LEF outline grown by a 2 um keep-out ring on every side. The macro
+with the smallest total wins. A tie goes to the macro with fewer tiles, then
+to the earlier one in the table below. The ring stands for the halo and the
+pin routing that every macro needs, and it keeps the rule from preferring
+many small macros over one large one of the same area.
+
+.. list-table:: Macros and the footprint charged per tile
+   :header-rows: 1
+
+   * - macro
+     - words x bits
+     - outline (um)
+     - charged (um\ :sup:`2`)
+   * - ``fakeram7_64x21``
+     - 64 x 21
+     - 5.51 x 11.20
+     - 144
+   * - ``fakeram7_64x25``
+     - 64 x 25
+     - 13.11 x 6.00
+     - 171
+   * - ``fakeram7_64x28``
+     - 64 x 28
+     - 14.63 x 6.00
+     - 186
+   * - ``fakeram7_64x256``
+     - 64 x 256
+     - 33.25 x 46.80
+     - 1,892
+   * - ``fakeram7_128x64``
+     - 128 x 64
+     - 16.72 x 21.60
+     - 530
+   * - ``fakeram7_256x32``
+     - 256 x 32
+     - 8.36 x 42.00
+     - 568
+   * - ``fakeram7_256x34``
+     - 256 x 34
+     - 8.93 x 42.00
+     - 594
+   * - ``fakeram7_256x256``
+     - 256 x 256
+     - 33.25 x 84.00
+     - 3,278
+   * - ``fakeram7_2048x39``
+     - 2048 x 39
+     - 20.33 x 166.60
+     - 4,150
+   * - ``fakeregfile_32x46``
+     - 32 x 46
+     - 6.08 x 16.80
+     - 209
+   * - ``fakeregfile_64x64``
+     - 64 x 64
+     - 8.36 x 28.00
+     - 395
+   * - ``fakeregfile_128x64``
+     - 128 x 64
+     - 8.36 x 33.60
+     - 464
+
+The charged figure is truncated to whole square micrometres, as the
+constant function computes it. The outlines are those of the platform LEF
+files. With this rule a 256 x 256 array is one ``fakeram7_256x256``, a
+2,048 x 163 array is five ``fakeram7_2048x39`` side by side, and a 4,096-word
+array of up to 64 bits is 32 ``fakeregfile_128x64``.
+
+Tiling
+------
+
+Tiles are arranged in rows by the high address bits and in columns by slices
+of the word, the last column padded with zeros. Only the row addressed by an
+access is enabled (``ce_in`` or ``ren_in`` and ``wen_in``). The write mask
+of the register files is tied to all ones, and both of their clocks are
+``clk``. The read data is selected by the row of the last read, which is
+held in a register beside the tiles, so the read latency stays one cycle.
+
+The wrappers rely on two properties of the macros that the Liberty files do
+not state, and the simulation models in ``dv/models`` behave this way: the
+read output holds its value until the next read, through writes and idle
+cycles, and a ``fakeregfile`` read of the word written on the same edge
+returns the old word.
+
+The models hold the 12 macros as plain Verilog and are used only in
+simulation. Synthesis takes the macros as Liberty cells of the platform.
+The wrapper test runs a set of wrapper instances in the behavioral build and
+in the macro build with the same random stimulus. Both runs are checked
+against a model of the port contract, and their read traces must agree
+wherever both are known.
+
+Frame buffer arrays
+-------------------
+
+Cell ``c`` of the frame buffer lives in data bank ``c[3:0]`` at row
+``c[11:4]``. The bank RAM takes one cell write and one cell read per cycle
+when they address different banks. When they meet in one bank, the side
+that lost the previous meeting goes first, so a waiting request is served
+in the next cycle.
+
+.. list-table:: Arrays of ``cvy_buf`` in the macro build
+   :header-rows: 1
+
+   * - array
+     - wrapper
+     - words x bits
+     - macros
+   * - cell data, 16 banks
+     - ``cvy_ram_sp``
+     - 256 x 256 each
+     - 16 ``fakeram7_256x256``
+   * - cell links, egress copy
+     - ``cvy_ram_tp``
+     - 4096 x 12
+     - 32 ``fakeregfile_128x64``
+   * - cell links, free walk copy
+     - ``cvy_ram_tp``
+     - 4096 x 12
+     - 32 ``fakeregfile_128x64``
+   * - descriptors
+     - ``cvy_ram_tp``
+     - 4096 x 81
+     - 64 ``fakeregfile_128x64``
+   * - reference counts
+     - ``cvy_ram_tp``
+     - 4096 x 5
+     - 32 ``fakeregfile_128x64``
+   * - cell counts per handle
+     - ``cvy_ram_tp``
+     - 4096 x 6
+     - 32 ``fakeregfile_128x64``
+   * - free list
+     - ``cvy_ram_tp``
+     - 4096 x 12
+     - 32 ``fakeregfile_128x64``
+   * - free requests
+     - ``cvy_ram_tp``
+     - 4096 x 18
+     - 32 ``fakeregfile_128x64``
+
+The links are kept twice because the egress reads them with every cell and
+the free walk follows them at one cell per cycle, and each copy has one
+read port. Both copies are written one cycle after the cell write is
+accepted, ahead of the bank arbitration, so a read that races with the write
+of the same cell can return the new link with the old data. The narrow 4,096-word arrays use
+only 5 to 18 of the 64 bits of their register files.
+
+The free requests (an abort, or a reference count that reaches zero) wait
+in a queue of 4,096 entries. Every entry names a distinct frame that still
+holds at least one cell, so the queue cannot overflow and a commit, which
+cannot be refused, never loses a free.
+
+.. list-table:: Timing of ``cvy_buf`` at its ports, in clock edges
+   :header-rows: 1
+
+   * - from
+     - to
+     - edges
+   * - release of ``rst_n``
+     - ``buf_init_done`` raised
+     - 4,097
+   * - edge that accepts a cell read, no bank conflict
+     - ``buf_rd_rsp_valid`` raised
+     - 3
+   * - edge that accepts a descriptor read
+     - ``buf_desc_rsp_valid`` raised
+     - 2
+
+The free walk returns one cell per cycle.

@@ -1,0 +1,41 @@
+module cvy_ram_tp_chk (
+    clk,
+    rd_en,
+    rd_addr,
+    wr_en,
+    wr_addr
+);
+
+  parameter DEPTH = 64;
+
+  localparam ADDR_W = $clog2(DEPTH);
+
+  input logic clk;
+  input logic rd_en;
+  input logic [ADDR_W-1:0] rd_addr;
+  input logic wr_en;
+  input logic [ADDR_W-1:0] wr_addr;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  a_rd_addr_known :
+  assert property (rd_en |-> !$isunknown(rd_addr))
+  else $error("RAM read at an unknown address");
+
+  a_wr_addr_known :
+  assert property (wr_en |-> !$isunknown(wr_addr))
+  else $error("RAM written at an unknown address");
+
+  // a depth that is no power of two leaves addresses without a word
+  a_rd_addr_range :
+  assert property (rd_en |-> int'(rd_addr) < DEPTH)
+  else $error("RAM read address %0d past the last word %0d", rd_addr, DEPTH - 1);
+
+  a_wr_addr_range :
+  assert property (wr_en |-> int'(wr_addr) < DEPTH)
+  else $error("RAM write address %0d past the last word %0d", wr_addr, DEPTH - 1);
+
+endmodule
+
+bind cvy_ram_tp cvy_ram_tp_chk #(.DEPTH(DEPTH)) u_cvy_ram_tp_chk (.*);

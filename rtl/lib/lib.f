@@ -1,0 +1,3 @@
+rtl/lib/cvy_sync_reset.v
+rtl/lib/cvy_ram_sp.v
+rtl/lib/cvy_ram_tp.v

@@ -1,0 +1,2 @@
+rtl/lib/cvy_ram_sp_chk.sv
+rtl/lib/cvy_ram_tp_chk.sv
