@@ -1,0 +1,349 @@
+module cvy_egr_can_tx (
+    clk,
+    rst_n,
+    head_valid,
+    head_prio,
+    head_handle,
+    pop,
+    desc_req_valid,
+    desc_req_ready,
+    desc_req_handle,
+    desc_rsp_valid,
+    desc_rsp_data,
+    rd_req_valid,
+    rd_req_ready,
+    rd_req_cell,
+    rd_rsp_valid,
+    rd_rsp_data,
+    rd_rsp_next,
+    done_valid,
+    done_ready,
+    done_handle,
+    sent_valid,
+    can_tx_valid,
+    can_tx_ready,
+    can_tx_data,
+    can_tx_last,
+    can_tx_error,
+    can_tx_id,
+    can_tx_ide,
+    can_tx_fdf,
+    can_tx_brs,
+    can_tx_esi,
+    can_tx_dlc
+);
+
+  `include "cvy_defs.vh"
+
+  localparam FRAME_W = 2 * CELL_W;
+  localparam BEAT_BYTES = BEAT_W / 8;
+  localparam BEAT_IDX_W = 3;
+  localparam FLEN_W = 7;
+  localparam STD_ID_W = 11;
+  localparam EXT_LOW_W = 18;
+  localparam PRIO_IDE_BIT = EXT_LOW_W;
+
+  input clk;
+  input rst_n;
+  input head_valid;
+  input [CAN_PRIO_W-1:0] head_prio;
+  input [CELL_IDX_W-1:0] head_handle;
+  output pop;
+  output reg desc_req_valid;
+  input desc_req_ready;
+  output reg [CELL_IDX_W-1:0] desc_req_handle;
+  input desc_rsp_valid;
+  input [DESC_W-1:0] desc_rsp_data;
+  output reg rd_req_valid;
+  input rd_req_ready;
+  output reg [CELL_IDX_W-1:0] rd_req_cell;
+  input rd_rsp_valid;
+  input [CELL_W-1:0] rd_rsp_data;
+  input [CELL_IDX_W-1:0] rd_rsp_next;
+  output reg done_valid;
+  input done_ready;
+  output reg [CELL_IDX_W-1:0] done_handle;
+  output reg sent_valid;
+  output reg can_tx_valid;
+  input can_tx_ready;
+  output reg [BEAT_W-1:0] can_tx_data;
+  output reg can_tx_last;
+  output reg can_tx_error;
+  output reg [CAN_ID_W-1:0] can_tx_id;
+  output reg can_tx_ide;
+  output reg can_tx_fdf;
+  output reg can_tx_brs;
+  output reg can_tx_esi;
+  output reg [DLC_W-1:0] can_tx_dlc;
+
+  // frame in hand, from pop until its decrement is handed over
+  reg frame_open;
+  reg beats_open;
+  reg [CAN_PRIO_W-1:0] frame_prio;
+  reg [CELL_IDX_W-1:0] frame_handle;
+
+  reg desc_have;
+  reg [FLEN_W-1:0] frame_len;
+  reg frame_fdf;
+  reg frame_brs;
+  reg frame_esi;
+
+  reg cell0_have;
+  reg cell1_have;
+  reg cell1_asked;
+  reg [CELL_IDX_W-1:0] cell1_index;
+  reg [FRAME_W-1:0] frame_data;
+
+  reg [BEAT_IDX_W-1:0] beat;
+  reg err_pending;
+  reg [CELL_IDX_W-1:0] out_handle;
+
+  wire out_free;
+  wire out_accept;
+  wire need_cell1;
+  wire cell_ready;
+  wire beat_load;
+  wire beat_is_last;
+  wire [FLEN_W-1:0] beat_end;
+  wire [BEAT_W-1:0] beat_raw;
+  wire [BEAT_W-1:0] beat_data;
+  wire [DLC_W-1:0] frame_dlc;
+  wire [CAN_ID_W-1:0] frame_id;
+  wire frame_ide;
+  wire frame_sent;
+
+  function [DLC_W-1:0] len_to_dlc;
+    input [FLEN_W-1:0] len;
+    begin
+      if (len <= 7'd8) len_to_dlc = len[DLC_W-1:0];
+      else if (len <= 7'd12) len_to_dlc = 4'd9;
+      else if (len <= 7'd16) len_to_dlc = 4'd10;
+      else if (len <= 7'd20) len_to_dlc = 4'd11;
+      else if (len <= 7'd24) len_to_dlc = 4'd12;
+      else if (len <= 7'd32) len_to_dlc = 4'd13;
+      else if (len <= 7'd48) len_to_dlc = 4'd14;
+      else len_to_dlc = 4'd15;
+    end
+  endfunction
+
+  // take the head
+  assign pop = head_valid & ~frame_open;
+
+  always @(posedge clk) begin
+    if (pop) begin
+      frame_prio   <= head_prio;
+      frame_handle <= head_handle;
+    end
+  end
+
+  // descriptor read
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_req_valid <= 1'b0;
+      desc_have <= 1'b0;
+    end else begin
+      if (pop) begin
+        desc_req_valid <= 1'b1;
+      end else if (desc_req_ready) begin
+        desc_req_valid <= 1'b0;
+      end
+
+      if (pop) begin
+        desc_have <= 1'b0;
+      end else if (desc_rsp_valid) begin
+        desc_have <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pop) begin
+      desc_req_handle <= head_handle;
+    end
+  end
+
+  // lengths above 64 cannot reach a CAN bus, so only the low bits are kept
+  always @(posedge clk) begin
+    if (desc_rsp_valid) begin
+      frame_len <= desc_rsp_data[DESC_LEN_LSB+:FLEN_W];
+      frame_fdf <= desc_rsp_data[DESC_FDF_BIT];
+      frame_brs <= desc_rsp_data[DESC_BRS_BIT];
+      frame_esi <= desc_rsp_data[DESC_ESI_BIT];
+    end
+  end
+
+  // cell reads, the second one once the first has named it
+  assign need_cell1 = frame_len > CELL_BYTES;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_req_valid <= 1'b0;
+      cell0_have   <= 1'b0;
+      cell1_have   <= 1'b0;
+      cell1_asked  <= 1'b0;
+    end else begin
+      if (pop) begin
+        rd_req_valid <= 1'b1;
+      end else if (cell0_have && desc_have && need_cell1 && !cell1_asked) begin
+        rd_req_valid <= 1'b1;
+      end else if (rd_req_ready) begin
+        rd_req_valid <= 1'b0;
+      end
+
+      if (pop) begin
+        cell1_asked <= 1'b0;
+      end else if (cell0_have && desc_have && need_cell1) begin
+        cell1_asked <= 1'b1;
+      end
+
+      if (pop) begin
+        cell0_have <= 1'b0;
+        cell1_have <= 1'b0;
+      end else if (rd_rsp_valid) begin
+        if (cell0_have) begin
+          cell1_have <= 1'b1;
+        end else begin
+          cell0_have <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pop) begin
+      rd_req_cell <= head_handle;
+    end else if (cell0_have && desc_have && need_cell1 && !cell1_asked) begin
+      rd_req_cell <= cell1_index;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rd_rsp_valid && !cell0_have) begin
+      frame_data[0+:CELL_W] <= rd_rsp_data;
+      cell1_index <= rd_rsp_next;
+    end
+    if (rd_rsp_valid && cell0_have) begin
+      frame_data[CELL_W+:CELL_W] <= rd_rsp_data;
+    end
+  end
+
+  // beat selection, bytes past the length read as zero
+  assign out_free = ~can_tx_valid | can_tx_ready;
+  assign out_accept = can_tx_valid & can_tx_ready;
+  assign cell_ready = beat[BEAT_IDX_W-1] ? cell1_have : cell0_have;
+  assign beat_load = beats_open & desc_have & cell_ready & out_free & ~err_pending;
+  assign beat_end = {beat, 3'b000} + BEAT_BYTES;
+  assign beat_is_last = beat_end >= frame_len;
+  assign beat_raw = frame_data[beat*BEAT_W+:BEAT_W];
+
+  genvar g;
+  generate
+    for (g = 0; g < BEAT_BYTES; g = g + 1) begin : g_mask
+      localparam [2:0] BYTE = g;
+      assign beat_data[g*8+:8] = ({1'b0, beat, BYTE} < frame_len) ? beat_raw[g*8+:8] : 8'h00;
+    end
+  endgenerate
+
+  assign frame_dlc = len_to_dlc(frame_len);
+  assign frame_ide = frame_prio[PRIO_IDE_BIT];
+  assign frame_id = frame_ide ?
+      {frame_prio[CAN_PRIO_W-1-:STD_ID_W], frame_prio[0+:EXT_LOW_W]} :
+      {{(CAN_ID_W - STD_ID_W) {1'b0}}, frame_prio[CAN_PRIO_W-1-:STD_ID_W]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_open <= 1'b0;
+      beats_open <= 1'b0;
+      beat <= {BEAT_IDX_W{1'b0}};
+    end else begin
+      if (pop) begin
+        beats_open <= 1'b1;
+        beat <= {BEAT_IDX_W{1'b0}};
+      end else if (beat_load) begin
+        beat <= beat + 1'b1;
+        if (beat_is_last) begin
+          beats_open <= 1'b0;
+        end
+      end
+
+      if (pop) begin
+        frame_open <= 1'b1;
+      end else if (done_valid && done_ready) begin
+        frame_open <= 1'b0;
+      end
+    end
+  end
+
+  // output register, led by one error beat after reset
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      can_tx_valid <= 1'b0;
+      can_tx_last  <= 1'b0;
+      can_tx_error <= 1'b0;
+      err_pending  <= 1'b1;
+    end else if (out_free) begin
+      if (err_pending) begin
+        can_tx_valid <= 1'b1;
+        can_tx_last  <= 1'b1;
+        can_tx_error <= 1'b1;
+        err_pending  <= 1'b0;
+      end else if (beat_load) begin
+        can_tx_valid <= 1'b1;
+        can_tx_last  <= beat_is_last;
+        can_tx_error <= 1'b0;
+      end else begin
+        can_tx_valid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      can_tx_data <= {BEAT_W{1'b0}};
+      can_tx_id   <= {CAN_ID_W{1'b0}};
+      can_tx_ide  <= 1'b0;
+      can_tx_fdf  <= 1'b0;
+      can_tx_brs  <= 1'b0;
+      can_tx_esi  <= 1'b0;
+      can_tx_dlc  <= {DLC_W{1'b0}};
+    end else if (beat_load) begin
+      can_tx_data <= beat_data;
+      can_tx_id   <= frame_id;
+      can_tx_ide  <= frame_ide;
+      can_tx_fdf  <= frame_fdf;
+      can_tx_brs  <= frame_brs;
+      can_tx_esi  <= frame_esi;
+      can_tx_dlc  <= frame_dlc;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (beat_load) begin
+      out_handle <= frame_handle;
+    end
+  end
+
+  // decrement after the last beat
+  assign frame_sent = out_accept & can_tx_last & ~can_tx_error;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_valid <= 1'b0;
+      sent_valid <= 1'b0;
+    end else begin
+      sent_valid <= frame_sent;
+      if (frame_sent) begin
+        done_valid <= 1'b1;
+      end else if (done_ready) begin
+        done_valid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (frame_sent) begin
+      done_handle <= out_handle;
+    end
+  end
+
+endmodule
