@@ -1,0 +1,90 @@
+module cvy_egr_eth_out_chk (
+    clk,
+    rst_n,
+    tx_tdata,
+    tx_tkeep,
+    tx_tvalid,
+    tx_tready,
+    tx_tlast,
+    tx_tuser,
+    reset_beat,
+    start,
+    line_free,
+    beat_valid,
+    beat_first,
+    cost_valid
+);
+
+  `include "cvy_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic [BEAT_W-1:0] tx_tdata;
+  input logic [KEEP_W-1:0] tx_tkeep;
+  input logic tx_tvalid;
+  input logic tx_tready;
+  input logic tx_tlast;
+  input logic tx_tuser;
+  input logic reset_beat;
+  input logic start;
+  input logic line_free;
+  input logic beat_valid;
+  input logic beat_first;
+  input logic cost_valid;
+
+  // AXI4-Stream: no retraction, nothing changes while stalled
+  a_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_tvalid && !tx_tready |=> tx_tvalid);
+
+  a_beat_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_tvalid && !tx_tready |=> $stable(
+      tx_tdata
+  ) && $stable(
+      tx_tkeep
+  ) && $stable(
+      tx_tlast
+  ) && $stable(
+      tx_tuser
+  ));
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !tx_tvalid);
+
+  // keep: full beats, then a last beat filled from byte 0
+  a_keep_full :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_tvalid && !tx_tlast |-> tx_tkeep == 8'hff);
+
+  a_keep_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_tvalid && tx_tlast |-> tx_tkeep != 8'h00 && ((tx_tkeep & (tx_tkeep + 8'h01)) == 8'h00));
+
+  // the error flag marks only the beat after reset
+  a_user_reset_only :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_tvalid && tx_tuser |-> reset_beat);
+
+  // a frame starts only on a free line and with its cost known
+  a_start_paced :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> line_free && cost_valid);
+
+  a_first_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid && beat_first && !line_free && !reset_beat |-> !tx_tvalid);
+
+endmodule
+
+bind cvy_egr_eth_out cvy_egr_eth_out_chk u_out_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .tx_tdata(tx_tdata),
+    .tx_tkeep(tx_tkeep),
+    .tx_tvalid(tx_tvalid),
+    .tx_tready(tx_tready),
+    .tx_tlast(tx_tlast),
+    .tx_tuser(tx_tuser),
+    .reset_beat(reset_beat),
+    .start(start),
+    .line_free(line_free),
+    .beat_valid(beat_valid),
+    .beat_first(beat_first),
+    .cost_valid(cost_valid)
+);

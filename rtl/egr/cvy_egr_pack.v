@@ -1,0 +1,188 @@
+module cvy_egr_pack (
+    clk,
+    rst_n,
+    time_ns,
+    time_step,
+    cfg_pack_en,
+    cfg_flush_ns,
+    cfg_udp,
+    pdu_valid,
+    pdu_handle,
+    pdu_len,
+    pdu_ide,
+    pdu_id,
+    pdu_drop,
+    ring_wr_en,
+    ring_wr_addr,
+    ring_wr_data,
+    ring_rd_ptr,
+    tf_count,
+    tf_push,
+    tf_data,
+    tok_valid,
+    tok_room
+);
+
+  `include "cvy_defs.vh"
+
+  parameter RING_DEPTH = 512;
+  parameter TF_DEPTH = 32;
+  parameter PDU_HDR_BYTES = 11;
+
+  localparam RING_W = $clog2(RING_DEPTH);
+  localparam TF_CNT_W = $clog2(TF_DEPTH) + 1;
+  localparam PDU_LEN_W = 7;
+  localparam COUNT_W = 6;
+  localparam RING_DATA_W = CELL_IDX_W + PDU_LEN_W + 1 + CAN_ID_W;
+  localparam TF_W = RING_W + COUNT_W + LEN_W + 1;
+  localparam ELAPSED_W = 33;
+  localparam IP_UDP_BYTES = 28;
+  localparam [LEN_W-1:0] LIMIT_ETYPE = TUN_MAX_PAYLOAD;
+  localparam [LEN_W-1:0] LIMIT_UDP = TUN_MAX_PAYLOAD - IP_UDP_BYTES;
+  localparam [LEN_W-1:0] HDR_LEN = PDU_HDR_BYTES;
+  localparam [COUNT_W-1:0] MAX_PDUS = TUN_MAX_PDUS;
+  localparam [RING_W:0] RING_FULL = RING_DEPTH;
+  localparam [TF_CNT_W-1:0] TF_FULL = TF_DEPTH;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [TIME_W-1:0] time_ns;
+  input wire time_step;
+  input wire cfg_pack_en;
+  input wire [31:0] cfg_flush_ns;
+  input wire cfg_udp;
+  input wire pdu_valid;
+  input wire [CELL_IDX_W-1:0] pdu_handle;
+  input wire [PDU_LEN_W-1:0] pdu_len;
+  input wire pdu_ide;
+  input wire [CAN_ID_W-1:0] pdu_id;
+  output wire pdu_drop;
+  output reg ring_wr_en;
+  output reg [RING_W-1:0] ring_wr_addr;
+  output reg [RING_DATA_W-1:0] ring_wr_data;
+  input wire [RING_W:0] ring_rd_ptr;
+  input wire [TF_CNT_W-1:0] tf_count;
+  output reg tf_push;
+  output wire [TF_W-1:0] tf_data;
+  output wire tok_valid;
+  input wire tok_room;
+
+  // open frame
+  reg open;
+  reg [RING_W-1:0] start;
+  reg [COUNT_W-1:0] count;
+  reg [LEN_W-1:0] payload;
+  reg [ELAPSED_W-1:0] first_time;
+  reg [1:0] age;
+  reg [RING_W:0] wr_ptr;
+
+  // flush timer
+  reg [ELAPSED_W-1:0] elapsed_s1;
+  reg expired_s2;
+
+  // closed frame, queued a cycle later
+  reg [TF_W-2:0] closed_s1;
+
+  wire [LEN_W-1:0] limit;
+  wire [LEN_W-1:0] pdu_bytes;
+  wire [LEN_W:0] grown;
+  wire fits;
+  wire full_now;
+  wire expired;
+  wire close;
+  wire append;
+  wire start_new;
+  wire [RING_W:0] ring_used;
+  wire ring_room;
+  wire tf_room;
+  wire accept;
+  wire take;
+  wire unused_time;
+
+  // a frame stays open far less than 2^33 ns, so the low bits give the age
+  assign unused_time = ^time_ns[TIME_W-1:ELAPSED_W];
+
+  assign limit = cfg_udp ? LIMIT_UDP : LIMIT_ETYPE;
+  assign pdu_bytes = HDR_LEN + {{(LEN_W - PDU_LEN_W) {1'b0}}, pdu_len};
+  assign grown = {1'b0, payload} + {1'b0, pdu_bytes};
+  assign fits = cfg_pack_en && (count != MAX_PDUS) && (grown <= {1'b0, limit});
+
+  // no further PDU can join, so the frame goes now
+  assign full_now = (count == MAX_PDUS) || (({1'b0, payload} + {1'b0, HDR_LEN}) > {1'b0, limit});
+
+  // the timer result lags by two cycles, so a new frame ignores it until then
+  assign expired = expired_s2 && (age == 2'd2);
+
+  assign close = open && (!cfg_pack_en || expired || time_step || full_now || (pdu_valid && !fits));
+  assign append = pdu_valid && open && !close;
+  assign start_new = pdu_valid && !append;
+
+  // room in the ring and in the closed-frame queue
+  assign ring_used = wr_ptr - ring_rd_ptr;
+  assign ring_room = (ring_used != RING_FULL);
+  assign tf_room = ({1'b0, tf_count} + {{TF_CNT_W{1'b0}}, tf_push} +
+      {{TF_CNT_W{1'b0}}, close}) < {1'b0, TF_FULL};
+  assign accept = ring_room && (append || (start_new && tf_room));
+  assign take = pdu_valid && accept;
+  assign pdu_drop = pdu_valid && !accept;
+
+  // a closed frame is queued whether or not its class has room
+  assign tok_valid = tf_push;
+  assign tf_data = {!tok_room, closed_s1};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open <= 1'b0;
+      start <= {RING_W{1'b0}};
+      count <= {COUNT_W{1'b0}};
+      payload <= {LEN_W{1'b0}};
+      first_time <= {ELAPSED_W{1'b0}};
+      age <= 2'd0;
+      wr_ptr <= {(RING_W + 1) {1'b0}};
+      elapsed_s1 <= {ELAPSED_W{1'b0}};
+      expired_s2 <= 1'b0;
+      ring_wr_en <= 1'b0;
+      ring_wr_addr <= {RING_W{1'b0}};
+      ring_wr_data <= {RING_DATA_W{1'b0}};
+      tf_push <= 1'b0;
+      closed_s1 <= {(TF_W - 1) {1'b0}};
+    end else begin
+      ring_wr_en <= take;
+      if (take) begin
+        wr_ptr <= wr_ptr + 1'b1;
+        ring_wr_addr <= wr_ptr[RING_W-1:0];
+        ring_wr_data <= {pdu_id, pdu_ide, pdu_len, pdu_handle};
+      end
+
+      tf_push <= close;
+      if (close) begin
+        closed_s1 <= {payload, count, start};
+      end
+
+      if (take && append) begin
+        count   <= count + 1'b1;
+        payload <= grown[LEN_W-1:0];
+      end else if (take) begin
+        open <= 1'b1;
+        start <= wr_ptr[RING_W-1:0];
+        count <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
+        payload <= pdu_bytes + 1'b1;
+        first_time <= time_ns[ELAPSED_W-1:0];
+        age <= 2'd0;
+      end else if (close) begin
+        open <= 1'b0;
+      end
+
+      if (age != 2'd2) begin
+        age <= age + 1'b1;
+      end
+      if (take && !append) begin
+        age <= 2'd0;
+      end
+
+      elapsed_s1 <= time_ns[ELAPSED_W-1:0] - first_time;
+      expired_s2 <= (elapsed_s1 >= {1'b0, cfg_flush_ns});
+    end
+  end
+
+endmodule
