@@ -163,7 +163,7 @@ localparam ETHQ_DEPTH = 32;
 localparam NUM_CLASS = 4;
 localparam TUN_MAX_PDUS = 32;
 localparam TUN_MAX_PAYLOAD = 1500;
-localparam TUN_PDU_HDR = 12;
+localparam TUN_PDU_HDR = 11;
 
 // drop reasons
 localparam REASON_W = 4;
