@@ -1,0 +1,3 @@
+rtl/mac/cvy_mac_sbox.v
+rtl/mac/cvy_mac_aes_round.v
+rtl/mac/cvy_mac_aes.v

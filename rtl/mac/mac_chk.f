@@ -1,0 +1,1 @@
+rtl/mac/cvy_mac_aes_chk.sv
