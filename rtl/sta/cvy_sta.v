@@ -2,6 +2,9 @@ module cvy_sta (
     clk,
     rst_n,
     sta_init_done,
+    cfg_rate_mode,
+    cfg_rate_cost,
+    cfg_rate_burst,
     ing_key_valid,
     ing_key,
     ing_key_stamp,
@@ -50,9 +53,15 @@ module cvy_sta (
 
   `include "cvy_defs.vh"
 
+  localparam START_W = TIME_W - FRAC_W;
+  localparam PROD_W = LEN_W + RATE_COST_W;
+
   input wire clk;
   input wire rst_n;
   output wire sta_init_done;
+  input wire [NUM_PROF*RATE_MODE_W-1:0] cfg_rate_mode;
+  input wire [NUM_PROF*RATE_COST_W-1:0] cfg_rate_cost;
+  input wire [NUM_PROF*RATE_BURST_W-1:0] cfg_rate_burst;
   input wire [NUM_CHAN-1:0] ing_key_valid;
   input wire [NUM_CHAN*KEY_W-1:0] ing_key;
   input wire [NUM_CHAN*STAMP_W-1:0] ing_key_stamp;
@@ -117,6 +126,7 @@ module cvy_sta (
   wire [NUM_CHAN*REASON_W-1:0] rd_pdu_reason;
   wire [NUM_CHAN*REASON_W-1:0] rd_end_reason;
   wire [NUM_CHAN*STAMP_W-1:0] rd_end_stamp;
+  wire [NUM_CHAN*START_W-1:0] rd_start;
 
   // key copy for commit
   wire kinfo_wr_en;
@@ -124,20 +134,25 @@ module cvy_sta (
   wire [KEY_W-1:0] kinfo_wr_key;
 
   // route state operations
-  wire op_valid_s3;
-  wire op_cmd_s3;
-  wire [ST_OP_W-1:0] op_code_s3;
-  wire [STATE_IDX_W-1:0] op_index_s3;
-  wire [GEN_W-1:0] op_gen_s3;
-  wire [FRESH_W-1:0] op_fresh_s3;
-  wire [RATE_TIME_W-1:0] op_time_s3;
-  wire gen_ok_s5;
-  wire [STATE_W-1:0] value_s5;
+  wire op_valid_s4;
+  wire op_cmd_s4;
+  wire [ST_OP_W-1:0] op_code_s4;
+  wire [STATE_IDX_W-1:0] op_index_s4;
+  wire [GEN_W-1:0] op_gen_s4;
+  wire [FRESH_W-1:0] op_fresh_s4;
+  wire [RATE_TIME_W-1:0] op_time_s4;
+  wire op_rate_s4;
+  wire [START_W-1:0] op_start_s4;
+  wire [PROD_W-1:0] op_cost_s4;
+  wire [RATE_TIME_W-1:0] op_limit_s4;
+  wire [RATE_TIME_W-1:0] op_ceiling_s4;
+  wire [RATE_TIME_W-1:0] op_restart_s4;
+  wire gen_ok_s6;
+  wire rate_pass_s6;
+  wire [STATE_W-1:0] value_s6;
 
-  // start stamps are not used until rate enforcement
-  wire unused_key_stamp;
-
-  assign unused_key_stamp = ^ing_key_stamp;
+  // the rate check keeps 48 bits of ns, enough for its modulo 2^64 time
+  wire [NUM_CHAN-1:0] unused_stamp_bits;
 
   genvar chan;
   generate
@@ -145,6 +160,7 @@ module cvy_sta (
       localparam [CHAN_W-1:0] CHAN_ID = chan;
 
       assign res_valid[chan] = lkp_rsp_valid && (lkp_rsp_tag[TAG_W-1:ROQ_IDX_W] == CHAN_ID);
+      assign unused_stamp_bits[chan] = ^ing_key_stamp[chan*STAMP_W+START_W+:STAMP_W-START_W];
 
       cvy_sta_roq #(
           .DEPTH(chan == CHAN_CAN ? ROQ_CAN_DEPTH : ROQ_ETH_DEPTH)
@@ -154,6 +170,7 @@ module cvy_sta (
           .init_done(sta_init_done),
           .key_valid(ing_key_valid[chan]),
           .key(ing_key[chan*KEY_W+:KEY_W]),
+          .key_start(ing_key_stamp[chan*STAMP_W+STAMP_NS_LSB+:START_W]),
           .pdu_valid(ing_pdu_valid[chan]),
           .pdu_handle_valid(ing_pdu_handle_valid[chan]),
           .pdu_handle(ing_pdu_handle[chan*CELL_IDX_W+:CELL_IDX_W]),
@@ -180,7 +197,8 @@ module cvy_sta (
           .cmt_len(rd_len[chan*LEN_W+:LEN_W]),
           .cmt_pdu_reason(rd_pdu_reason[chan*REASON_W+:REASON_W]),
           .cmt_end_reason(rd_end_reason[chan*REASON_W+:REASON_W]),
-          .cmt_end_stamp(rd_end_stamp[chan*STAMP_W+:STAMP_W])
+          .cmt_end_stamp(rd_end_stamp[chan*STAMP_W+:STAMP_W]),
+          .cmt_start(rd_start[chan*START_W+:START_W])
       );
     end
   endgenerate
@@ -205,6 +223,9 @@ module cvy_sta (
       .clk(clk),
       .rst_n(rst_n),
       .init_done(sta_init_done),
+      .cfg_rate_mode(cfg_rate_mode),
+      .cfg_rate_cost(cfg_rate_cost),
+      .cfg_rate_burst(cfg_rate_burst),
       .head_ready(head_ready),
       .head_entry(head_entry),
       .head_end_idx(head_end_idx),
@@ -218,6 +239,7 @@ module cvy_sta (
       .rd_pdu_reason(rd_pdu_reason),
       .rd_end_reason(rd_end_reason),
       .rd_end_stamp(rd_end_stamp),
+      .rd_start(rd_start),
       .kinfo_wr_en(kinfo_wr_en),
       .kinfo_wr_tag(kinfo_wr_tag),
       .kinfo_wr_key(kinfo_wr_key),
@@ -231,15 +253,22 @@ module cvy_sta (
       .csr_st_index(csr_st_index),
       .csr_st_fresh(csr_st_fresh),
       .csr_st_rate_time(csr_st_rate_time),
-      .op_valid_s3(op_valid_s3),
-      .op_cmd_s3(op_cmd_s3),
-      .op_code_s3(op_code_s3),
-      .op_index_s3(op_index_s3),
-      .op_gen_s3(op_gen_s3),
-      .op_fresh_s3(op_fresh_s3),
-      .op_time_s3(op_time_s3),
-      .gen_ok_s5(gen_ok_s5),
-      .value_s5(value_s5),
+      .op_valid_s4(op_valid_s4),
+      .op_cmd_s4(op_cmd_s4),
+      .op_code_s4(op_code_s4),
+      .op_index_s4(op_index_s4),
+      .op_gen_s4(op_gen_s4),
+      .op_fresh_s4(op_fresh_s4),
+      .op_time_s4(op_time_s4),
+      .op_rate_s4(op_rate_s4),
+      .op_start_s4(op_start_s4),
+      .op_cost_s4(op_cost_s4),
+      .op_limit_s4(op_limit_s4),
+      .op_ceiling_s4(op_ceiling_s4),
+      .op_restart_s4(op_restart_s4),
+      .gen_ok_s6(gen_ok_s6),
+      .rate_pass_s6(rate_pass_s6),
+      .value_s6(value_s6),
       .sta_st_done(sta_st_done),
       .sta_st_rd_fresh(sta_st_rd_fresh),
       .sta_st_rd_rate_time(sta_st_rd_rate_time),
@@ -264,15 +293,22 @@ module cvy_sta (
       .clk(clk),
       .rst_n(rst_n),
       .init_done(sta_init_done),
-      .op_valid_s3(op_valid_s3),
-      .op_cmd_s3(op_cmd_s3),
-      .op_code_s3(op_code_s3),
-      .op_index_s3(op_index_s3),
-      .op_gen_s3(op_gen_s3),
-      .op_fresh_s3(op_fresh_s3),
-      .op_time_s3(op_time_s3),
-      .gen_ok_s5(gen_ok_s5),
-      .value_s5(value_s5)
+      .op_valid_s4(op_valid_s4),
+      .op_cmd_s4(op_cmd_s4),
+      .op_code_s4(op_code_s4),
+      .op_index_s4(op_index_s4),
+      .op_gen_s4(op_gen_s4),
+      .op_fresh_s4(op_fresh_s4),
+      .op_time_s4(op_time_s4),
+      .op_rate_s4(op_rate_s4),
+      .op_start_s4(op_start_s4),
+      .op_cost_s4(op_cost_s4),
+      .op_limit_s4(op_limit_s4),
+      .op_ceiling_s4(op_ceiling_s4),
+      .op_restart_s4(op_restart_s4),
+      .gen_ok_s6(gen_ok_s6),
+      .rate_pass_s6(rate_pass_s6),
+      .value_s6(value_s6)
   );
 
 endmodule

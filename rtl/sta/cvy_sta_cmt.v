@@ -2,6 +2,9 @@ module cvy_sta_cmt (
     clk,
     rst_n,
     init_done,
+    cfg_rate_mode,
+    cfg_rate_cost,
+    cfg_rate_burst,
     head_ready,
     head_entry,
     head_end_idx,
@@ -15,6 +18,7 @@ module cvy_sta_cmt (
     rd_pdu_reason,
     rd_end_reason,
     rd_end_stamp,
+    rd_start,
     kinfo_wr_en,
     kinfo_wr_tag,
     kinfo_wr_key,
@@ -28,15 +32,22 @@ module cvy_sta_cmt (
     csr_st_index,
     csr_st_fresh,
     csr_st_rate_time,
-    op_valid_s3,
-    op_cmd_s3,
-    op_code_s3,
-    op_index_s3,
-    op_gen_s3,
-    op_fresh_s3,
-    op_time_s3,
-    gen_ok_s5,
-    value_s5,
+    op_valid_s4,
+    op_cmd_s4,
+    op_code_s4,
+    op_index_s4,
+    op_gen_s4,
+    op_fresh_s4,
+    op_time_s4,
+    op_rate_s4,
+    op_start_s4,
+    op_cost_s4,
+    op_limit_s4,
+    op_ceiling_s4,
+    op_restart_s4,
+    gen_ok_s6,
+    rate_pass_s6,
+    value_s6,
     sta_st_done,
     sta_st_rd_fresh,
     sta_st_rd_rate_time,
@@ -66,10 +77,15 @@ module cvy_sta_cmt (
   localparam GROUP_W = 5;
   localparam NUM_GROUP = NUM_PORT / GROUP_W;
   localparam GROUP_COUNT_W = 3;
+  localparam START_W = TIME_W - FRAC_W;
+  localparam PROD_W = LEN_W + RATE_COST_W;
 
   input wire clk;
   input wire rst_n;
   input wire init_done;
+  input wire [NUM_PROF*RATE_MODE_W-1:0] cfg_rate_mode;
+  input wire [NUM_PROF*RATE_COST_W-1:0] cfg_rate_cost;
+  input wire [NUM_PROF*RATE_BURST_W-1:0] cfg_rate_burst;
   input wire [NUM_CHAN-1:0] head_ready;
   input wire [NUM_CHAN*ROQ_IDX_W-1:0] head_entry;
   input wire [NUM_CHAN*ROQ_IDX_W-1:0] head_end_idx;
@@ -83,6 +99,7 @@ module cvy_sta_cmt (
   input wire [NUM_CHAN*REASON_W-1:0] rd_pdu_reason;
   input wire [NUM_CHAN*REASON_W-1:0] rd_end_reason;
   input wire [NUM_CHAN*STAMP_W-1:0] rd_end_stamp;
+  input wire [NUM_CHAN*START_W-1:0] rd_start;
   input wire kinfo_wr_en;
   input wire [TAG_W-1:0] kinfo_wr_tag;
   input wire [KEY_W-1:0] kinfo_wr_key;
@@ -96,15 +113,22 @@ module cvy_sta_cmt (
   input wire [STATE_IDX_W-1:0] csr_st_index;
   input wire [FRESH_W-1:0] csr_st_fresh;
   input wire [RATE_TIME_W-1:0] csr_st_rate_time;
-  output wire op_valid_s3;
-  output wire op_cmd_s3;
-  output wire [ST_OP_W-1:0] op_code_s3;
-  output wire [STATE_IDX_W-1:0] op_index_s3;
-  output wire [GEN_W-1:0] op_gen_s3;
-  output wire [FRESH_W-1:0] op_fresh_s3;
-  output wire [RATE_TIME_W-1:0] op_time_s3;
-  input wire gen_ok_s5;
-  input wire [STATE_W-1:0] value_s5;
+  output wire op_valid_s4;
+  output wire op_cmd_s4;
+  output wire [ST_OP_W-1:0] op_code_s4;
+  output wire [STATE_IDX_W-1:0] op_index_s4;
+  output wire [GEN_W-1:0] op_gen_s4;
+  output wire [FRESH_W-1:0] op_fresh_s4;
+  output wire [RATE_TIME_W-1:0] op_time_s4;
+  output wire op_rate_s4;
+  output wire [START_W-1:0] op_start_s4;
+  output wire [PROD_W-1:0] op_cost_s4;
+  output wire [RATE_TIME_W-1:0] op_limit_s4;
+  output wire [RATE_TIME_W-1:0] op_ceiling_s4;
+  output wire [RATE_TIME_W-1:0] op_restart_s4;
+  input wire gen_ok_s6;
+  input wire rate_pass_s6;
+  input wire [STATE_W-1:0] value_s6;
   output reg sta_st_done;
   output reg [FRESH_W-1:0] sta_st_rd_fresh;
   output reg [RATE_TIME_W-1:0] sta_st_rd_rate_time;
@@ -146,7 +170,7 @@ module cvy_sta_cmt (
   reg [FRESH_W-1:0] st_fresh_s1;
   reg [RATE_TIME_W-1:0] st_time_s1;
 
-  // decode
+  // decode and profile select
   reg cmt_valid_s2;
   reg [CHAN_W-1:0] chan_s2;
   reg st_valid_s2;
@@ -164,13 +188,14 @@ module cvy_sta_cmt (
   reg [REASON_W-1:0] pdu_reason_s2;
   reg [REASON_W-1:0] end_reason_s2;
   reg [STAMP_W-1:0] end_stamp_s2;
+  reg [START_W-1:0] start_s2;
   wire [KEY_TYPE_W-1:0] key_type_s2;
   wire is_pdu_s2;
   wire is_frame_s2;
   wire id_rewrite_s2;
   reg [ENQ_W-1:0] enq_s2;
 
-  // state read
+  // rate product
   reg cmt_valid_s3;
   reg hit_s3;
   reg [REASON_W-1:0] ingress_reason_s3;
@@ -193,12 +218,14 @@ module cvy_sta_cmt (
   reg [NUM_GROUP*GROUP_COUNT_W-1:0] group_count_s3;
   reg [REASON_W-1:0] early_reason_s3;
 
-  // state modify
+  // rate sums and state read
   reg cmt_valid_s4;
+  reg hit_s4;
   reg [REASON_W-1:0] early_reason_s4;
   reg dest_empty_s4;
   reg secured_s4;
   reg [STATE_IDX_W-1:0] state_idx_s4;
+  reg [GEN_W-1:0] gen_s4;
   reg [PORT_W-1:0] source_s4;
   reg handle_valid_s4;
   reg [CELL_IDX_W-1:0] handle_s4;
@@ -210,12 +237,21 @@ module cvy_sta_cmt (
   reg [DELAY_CLASS_W-1:0] delay_class_s4;
   reg [STAMP_W-1:0] stamp_s4;
   reg st_valid_s4;
+  reg [ST_OP_W-1:0] st_op_s4;
+  reg [STATE_IDX_W-1:0] st_index_s4;
+  reg [FRESH_W-1:0] st_fresh_s4;
+  reg [RATE_TIME_W-1:0] st_time_s4;
+  wire rate_on_s4;
+  wire over_s4;
+  wire clean_s4;
 
-  // state write and outcome
+  // state modify
   reg cmt_valid_s5;
   reg [REASON_W-1:0] early_reason_s5;
   reg dest_empty_s5;
   reg secured_s5;
+  reg rate_on_s5;
+  reg over_s5;
   reg [STATE_IDX_W-1:0] state_idx_s5;
   reg [PORT_W-1:0] source_s5;
   reg handle_valid_s5;
@@ -227,8 +263,27 @@ module cvy_sta_cmt (
   reg [DELAY_CLASS_W-1:0] delay_class_s5;
   reg [STAMP_W-1:0] stamp_s5;
   reg st_valid_s5;
-  reg [REASON_W-1:0] reason_s5;
-  wire accept_s5;
+
+  // state write and outcome
+  reg cmt_valid_s6;
+  reg [REASON_W-1:0] early_reason_s6;
+  reg dest_empty_s6;
+  reg secured_s6;
+  reg rate_on_s6;
+  reg over_s6;
+  reg [STATE_IDX_W-1:0] state_idx_s6;
+  reg [PORT_W-1:0] source_s6;
+  reg handle_valid_s6;
+  reg [CELL_IDX_W-1:0] handle_s6;
+  reg [PORT_W-1:0] dest_count_s6;
+  reg [NUM_PORT-1:0] dest_s6;
+  reg [ENQ_W-1:0] enq_s6;
+  reg delayed_s6;
+  reg [DELAY_CLASS_W-1:0] delay_class_s6;
+  reg [STAMP_W-1:0] stamp_s6;
+  reg st_valid_s6;
+  reg [REASON_W-1:0] reason_s6;
+  wire accept_s6;
 
   // commit select: a state command takes the slot of one commit
   always @(posedge clk or negedge rst_n) begin
@@ -350,6 +405,7 @@ module cvy_sta_cmt (
     pdu_reason_s2 = RSN_NONE;
     end_reason_s2 = RSN_NONE;
     end_stamp_s2 = {STAMP_W{1'b0}};
+    start_s2 = {START_W{1'b0}};
     for (chan = 0; chan < NUM_CHAN; chan = chan + 1) begin
       if (chan_s2 == chan[CHAN_W-1:0]) begin
         handle_valid_s2 = rd_handle_valid[chan];
@@ -358,6 +414,7 @@ module cvy_sta_cmt (
         pdu_reason_s2 = rd_pdu_reason[chan*REASON_W+:REASON_W];
         end_reason_s2 = rd_end_reason[chan*REASON_W+:REASON_W];
         end_stamp_s2 = rd_end_stamp[chan*STAMP_W+:STAMP_W];
+        start_s2 = rd_start[chan*START_W+:START_W];
       end
     end
   end
@@ -382,6 +439,24 @@ module cvy_sta_cmt (
     enq_s2[ENQ_CLASS_LSB+:ETH_CLASS_W] = action_s2[ACT_ETH_CLASS_LSB+:ETH_CLASS_W];
     enq_s2[ENQ_SRC_LSB+:PORT_W] = key_s2[KEY_SRC_LSB+:PORT_W];
   end
+
+  // rate profile sampled here, the first cycle its index is known
+  cvy_sta_rate u_rate (
+      .clk(clk),
+      .cfg_rate_mode(cfg_rate_mode),
+      .cfg_rate_cost(cfg_rate_cost),
+      .cfg_rate_burst(cfg_rate_burst),
+      .prof_s2(action_s2[ACT_RATE_PROF_LSB+:PROF_W]),
+      .len_s2(len_s2),
+      .start_s2(start_s2),
+      .rate_on_s4(rate_on_s4),
+      .over_s4(over_s4),
+      .start_s4(op_start_s4),
+      .cost_s4(op_cost_s4),
+      .limit_s4(op_limit_s4),
+      .ceiling_s4(op_ceiling_s4),
+      .restart_s4(op_restart_s4)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -413,15 +488,6 @@ module cvy_sta_cmt (
     st_fresh_s3 <= st_fresh_s2;
     st_time_s3 <= st_time_s2;
   end
-
-  // state operation: the generation check of a hit, or a state command
-  assign op_valid_s3 = (cmt_valid_s3 && hit_s3) || st_valid_s3;
-  assign op_cmd_s3   = st_valid_s3;
-  assign op_code_s3  = st_op_s3;
-  assign op_index_s3 = st_valid_s3 ? st_index_s3 : state_idx_s3;
-  assign op_gen_s3   = gen_s3;
-  assign op_fresh_s3 = st_fresh_s3;
-  assign op_time_s3  = st_time_s3;
 
   // destination count, in groups of five ports and then summed
   always @(*) begin
@@ -462,10 +528,12 @@ module cvy_sta_cmt (
   end
 
   always @(posedge clk) begin
+    hit_s4 <= hit_s3;
     early_reason_s4 <= early_reason_s3;
     dest_empty_s4 <= (dest_s3 == {NUM_PORT{1'b0}});
     secured_s4 <= secured_s3;
     state_idx_s4 <= hit_s3 ? state_idx_s3 : {STATE_IDX_W{1'b0}};
+    gen_s4 <= gen_s3;
     source_s4 <= source_s3;
     handle_valid_s4 <= handle_valid_s3;
     handle_s4 <= handle_s3;
@@ -475,7 +543,23 @@ module cvy_sta_cmt (
     delayed_s4 <= delayed_s3;
     delay_class_s4 <= delay_class_s3;
     stamp_s4 <= stamp_s3;
+    st_op_s4 <= st_op_s3;
+    st_index_s4 <= st_index_s3;
+    st_fresh_s4 <= st_fresh_s3;
+    st_time_s4 <= st_time_s3;
   end
+
+  // state operation: the generation and rate check of a hit, or a state command
+  assign clean_s4 = (early_reason_s4 == RSN_NONE) && !dest_empty_s4 && !secured_s4;
+
+  assign op_valid_s4 = (cmt_valid_s4 && hit_s4) || st_valid_s4;
+  assign op_cmd_s4 = st_valid_s4;
+  assign op_code_s4 = st_op_s4;
+  assign op_index_s4 = st_valid_s4 ? st_index_s4 : state_idx_s4;
+  assign op_gen_s4 = gen_s4;
+  assign op_fresh_s4 = st_fresh_s4;
+  assign op_time_s4 = st_time_s4;
+  assign op_rate_s4 = clean_s4 && rate_on_s4 && !over_s4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -491,6 +575,8 @@ module cvy_sta_cmt (
     early_reason_s5 <= early_reason_s4;
     dest_empty_s5 <= dest_empty_s4;
     secured_s5 <= secured_s4;
+    rate_on_s5 <= rate_on_s4;
+    over_s5 <= over_s4;
     state_idx_s5 <= state_idx_s4;
     source_s5 <= source_s4;
     handle_valid_s5 <= handle_valid_s4;
@@ -503,22 +589,52 @@ module cvy_sta_cmt (
     stamp_s5 <= stamp_s4;
   end
 
-  // outcome, in rule order. No MAC unit yet, so a secured PDU fails closed.
-  always @(*) begin
-    if (early_reason_s5 != RSN_NONE) begin
-      reason_s5 = early_reason_s5;
-    end else if (!gen_ok_s5) begin
-      reason_s5 = RSN_REPLACED;
-    end else if (dest_empty_s5) begin
-      reason_s5 = RSN_NO_ROUTE;
-    end else if (secured_s5) begin
-      reason_s5 = RSN_MAC;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmt_valid_s6 <= 1'b0;
+      st_valid_s6  <= 1'b0;
     end else begin
-      reason_s5 = RSN_NONE;
+      cmt_valid_s6 <= cmt_valid_s5;
+      st_valid_s6  <= st_valid_s5;
     end
   end
 
-  assign accept_s5 = (reason_s5 == RSN_NONE);
+  always @(posedge clk) begin
+    early_reason_s6 <= early_reason_s5;
+    dest_empty_s6 <= dest_empty_s5;
+    secured_s6 <= secured_s5;
+    rate_on_s6 <= rate_on_s5;
+    over_s6 <= over_s5;
+    state_idx_s6 <= state_idx_s5;
+    source_s6 <= source_s5;
+    handle_valid_s6 <= handle_valid_s5;
+    handle_s6 <= handle_s5;
+    dest_count_s6 <= dest_count_s5;
+    dest_s6 <= dest_s5;
+    enq_s6 <= enq_s5;
+    delayed_s6 <= delayed_s5;
+    delay_class_s6 <= delay_class_s5;
+    stamp_s6 <= stamp_s5;
+  end
+
+  // outcome, in rule order. No MAC unit yet, so a secured PDU fails closed.
+  always @(*) begin
+    if (early_reason_s6 != RSN_NONE) begin
+      reason_s6 = early_reason_s6;
+    end else if (!gen_ok_s6) begin
+      reason_s6 = RSN_REPLACED;
+    end else if (dest_empty_s6) begin
+      reason_s6 = RSN_NO_ROUTE;
+    end else if (secured_s6) begin
+      reason_s6 = RSN_MAC;
+    end else if (rate_on_s6 && (over_s6 || !rate_pass_s6)) begin
+      reason_s6 = RSN_RATE;
+    end else begin
+      reason_s6 = RSN_NONE;
+    end
+  end
+
+  assign accept_s6 = (reason_s6 == RSN_NONE);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -541,24 +657,24 @@ module cvy_sta_cmt (
       sta_st_rd_rate_time <= {RATE_TIME_W{1'b0}};
       sta_st_rd_gen <= {GEN_W{1'b0}};
     end else begin
-      sta_ev_valid <= cmt_valid_s5;
-      sta_ev_accept <= accept_s5;
-      sta_ev_reason <= reason_s5;
-      sta_ev_source <= source_s5;
-      sta_ev_state_idx <= state_idx_s5;
-      sta_ref_valid <= cmt_valid_s5 && handle_valid_s5;
-      sta_ref_handle <= handle_s5;
-      sta_ref_count <= accept_s5 ? dest_count_s5 : {PORT_W{1'b0}};
-      sta_out_valid <= cmt_valid_s5 && accept_s5;
-      sta_out_dest <= dest_s5;
-      sta_out_entry <= enq_s5;
-      sta_out_delayed <= delayed_s5;
-      sta_out_delay_class <= delay_class_s5;
-      sta_out_stamp <= stamp_s5;
-      sta_st_done <= st_valid_s5;
-      sta_st_rd_fresh <= value_s5[STATE_FRESH_LSB+:FRESH_W];
-      sta_st_rd_rate_time <= value_s5[STATE_TIME_LSB+:RATE_TIME_W];
-      sta_st_rd_gen <= value_s5[STATE_GEN_LSB+:GEN_W];
+      sta_ev_valid <= cmt_valid_s6;
+      sta_ev_accept <= accept_s6;
+      sta_ev_reason <= reason_s6;
+      sta_ev_source <= source_s6;
+      sta_ev_state_idx <= state_idx_s6;
+      sta_ref_valid <= cmt_valid_s6 && handle_valid_s6;
+      sta_ref_handle <= handle_s6;
+      sta_ref_count <= accept_s6 ? dest_count_s6 : {PORT_W{1'b0}};
+      sta_out_valid <= cmt_valid_s6 && accept_s6;
+      sta_out_dest <= dest_s6;
+      sta_out_entry <= enq_s6;
+      sta_out_delayed <= delayed_s6;
+      sta_out_delay_class <= delay_class_s6;
+      sta_out_stamp <= stamp_s6;
+      sta_st_done <= st_valid_s6;
+      sta_st_rd_fresh <= value_s6[STATE_FRESH_LSB+:FRESH_W];
+      sta_st_rd_rate_time <= value_s6[STATE_TIME_LSB+:RATE_TIME_W];
+      sta_st_rd_gen <= value_s6[STATE_GEN_LSB+:GEN_W];
     end
   end
 

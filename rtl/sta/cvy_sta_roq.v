@@ -4,6 +4,7 @@ module cvy_sta_roq (
     init_done,
     key_valid,
     key,
+    key_start,
     pdu_valid,
     pdu_handle_valid,
     pdu_handle,
@@ -30,7 +31,8 @@ module cvy_sta_roq (
     cmt_len,
     cmt_pdu_reason,
     cmt_end_reason,
-    cmt_end_stamp
+    cmt_end_stamp,
+    cmt_start
 );
 
   `include "cvy_defs.vh"
@@ -44,12 +46,14 @@ module cvy_sta_roq (
   localparam [PTR_W-1:0] ROOM_LIMIT = DEPTH - 2;
   localparam PDU_W = 1 + CELL_IDX_W + LEN_W + REASON_W;
   localparam END_W = REASON_W + STAMP_W;
+  localparam START_W = TIME_W - FRAC_W;
 
   input wire clk;
   input wire rst_n;
   input wire init_done;
   input wire key_valid;
   input wire [KEY_W-1:0] key;
+  input wire [START_W-1:0] key_start;
   input wire pdu_valid;
   input wire pdu_handle_valid;
   input wire [CELL_IDX_W-1:0] pdu_handle;
@@ -77,6 +81,7 @@ module cvy_sta_roq (
   output wire [REASON_W-1:0] cmt_pdu_reason;
   output wire [REASON_W-1:0] cmt_end_reason;
   output wire [STAMP_W-1:0] cmt_end_stamp;
+  output wire [START_W-1:0] cmt_start;
 
   // queue pointers, one wrap bit above the index
   reg [PTR_W-1:0] wr_ptr;
@@ -255,5 +260,19 @@ module cvy_sta_roq (
   );
 
   assign {cmt_end_reason, cmt_end_stamp} = end_rdata;
+
+  // start time for the rate check, written with the key
+  cvy_ram_tp #(
+      .DEPTH(DEPTH),
+      .WIDTH(START_W)
+  ) u_start_ram (
+      .clk(clk),
+      .rd_en(cmt_rd_en),
+      .rd_addr(cmt_rd_entry[IDX_W-1:0]),
+      .rd_data(cmt_start),
+      .wr_en(key_valid),
+      .wr_addr(wr_ptr[IDX_W-1:0]),
+      .wr_data(key_start)
+  );
 
 endmodule

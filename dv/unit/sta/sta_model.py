@@ -31,6 +31,7 @@ HIT_DEFAULT = 3
 
 RSN_NONE = 0
 RSN_NO_ROUTE = 1
+RSN_RATE = 2
 RSN_MAC = 3
 RSN_REPLACED = 5
 RSN_RX_ERROR = 6
@@ -47,6 +48,18 @@ TIME_W = 64
 
 ST_OP_INIT = 1
 ST_OP_READ = 2
+
+NUM_PROF = 16
+RATE_OFF = 0
+RATE_BUCKET_BYTES = 1
+RATE_BUCKET_PDUS = 2
+RATE_INTERVAL = 3
+RATE_MODE_W = 2
+RATE_COST_W = 32
+RATE_BURST_W = 32
+FRAC_W = 16
+START_NS_BITS = 48
+TIME_MASK = (1 << TIME_W) - 1
 
 KIND_ETH = 0
 KIND_PDU = 1
@@ -124,12 +137,71 @@ def channel_of_source(source):
 
 
 @dataclass
+class Profile:
+    mode: int = RATE_OFF
+    cost: int = 0
+    burst: int = 0
+
+
+@dataclass
+class RateResult:
+    passed: bool
+    stored: int
+    kind: str  # off, over, idle, late, ahead, full
+
+
+def signed_diff(a, b):
+    """a - b modulo 2^64, as a signed number."""
+    diff = (a - b) & TIME_MASK
+    return diff - (1 << TIME_W) if diff >> (TIME_W - 1) else diff
+
+
+def rate_time(start_stamp):
+    """Time of a start stamp in the rate unit: 48 bits of ns and 16 bits of fraction."""
+    return (start_stamp & ((1 << START_NS_BITS) - 1)) << FRAC_W
+
+
+def rate_cost(profile, length):
+    """Cost c and burst tau of one PDU, both in 2^-16 ns."""
+    if profile.mode == RATE_BUCKET_BYTES:
+        return length * profile.cost, profile.burst << FRAC_W
+    if profile.mode == RATE_BUCKET_PDUS:
+        return profile.cost, profile.burst << FRAC_W
+    return profile.cost, profile.cost
+
+
+def rate_check(profile, length, start_stamp, stored):
+    """Virtual-time bucket: decision and the stored time after it."""
+    if profile.mode == RATE_OFF:
+        return RateResult(True, stored, "off")
+    t = rate_time(start_stamp)
+    cost, tau = rate_cost(profile, length)
+    if cost > tau:
+        return RateResult(False, stored, "over")
+    current = stored
+    idle = signed_diff(current, t + tau) > 0
+    if idle:
+        current = t
+    if signed_diff(current, t + tau - cost) > 0:
+        return RateResult(False, stored, "full")
+    if idle:
+        kind = "idle"
+    elif signed_diff(current, t) > 0:
+        kind = "ahead"
+    else:
+        kind = "late"
+    base = current if signed_diff(current, t) > 0 else t
+    return RateResult(True, (base + cost) & TIME_MASK, kind)
+
+
+@dataclass
 class Entry:
     """One reorder entry as the ingress built it, plus its lookup result."""
 
     chan: int
     index: int
     key: int
+    start: int = 0  # start stamp sent with the key
     pdu: tuple = None  # (handle_valid, handle, length, reason)
     end: tuple = None  # (reason, stamp)
     hit: int = None
@@ -152,6 +224,7 @@ class Outcome:
     delay_class: int = 0
     stamp: int = 0
     ref: tuple = None  # (handle, count) when a handle was stored
+    rate: RateResult = None  # when the rate check ran
 
 
 @dataclass
@@ -170,14 +243,24 @@ class StateModel:
     def gen(self, index):
         return self.get(index)[2]
 
+    def time(self, index):
+        return self.get(index)[1]
+
+    def set_time(self, index, rate_time_value):
+        fresh, _, gen = self.get(index)
+        self.rows[index] = (fresh, rate_time_value, gen)
+
 
 def ingress_reason(entry):
     pdu_reason = entry.pdu[3]
     return pdu_reason if pdu_reason != RSN_NONE else entry.end[0]
 
 
-def commit(entry, state):
-    """Outcome of one entry at its commit, against the route state as it is then."""
+def commit(entry, state, profiles):
+    """Outcome of one entry at its commit, against the route state as it is then.
+
+    The route's rate time is updated when the entry passes its rate check.
+    """
     handle_valid, handle, length, _ = entry.pdu
     action = unpack(entry.action, ACTION_FIELDS)
     ktype = key_type(entry.key)
@@ -198,6 +281,14 @@ def commit(entry, state):
         reason = RSN_NO_ROUTE
     if reason == RSN_NONE and ktype == TYPE_CAN and action["sec_prof"] != 0:
         reason = RSN_MAC
+    rate = None
+    if reason == RSN_NONE:
+        index = action["state_idx"]
+        rate = rate_check(profiles[action["rate_prof"]], length, entry.start, state.time(index))
+        if rate.passed:
+            state.set_time(index, rate.stored)
+        else:
+            reason = RSN_RATE
     accept = reason == RSN_NONE
 
     if action["can_id_en"]:
@@ -233,4 +324,5 @@ def commit(entry, state):
         delay_class=action["delay_class"],
         stamp=entry.end[1],
         ref=ref,
+        rate=rate,
     )

@@ -1,9 +1,10 @@
 import random
 from collections import deque
+from dataclasses import dataclass
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 from sta_model import (
     ACTION_FIELDS,
@@ -18,7 +19,15 @@ from sta_model import (
     LEN_W,
     NUM_CAN,
     NUM_CHAN,
+    NUM_PROF,
     NUM_STATE,
+    RATE_BUCKET_BYTES,
+    RATE_BUCKET_PDUS,
+    RATE_BURST_W,
+    RATE_COST_W,
+    RATE_INTERVAL,
+    RATE_MODE_W,
+    RATE_OFF,
     REASON_W,
     ROQ_DEPTH,
     ROQ_IDX_W,
@@ -27,6 +36,7 @@ from sta_model import (
     RSN_MAC,
     RSN_NO_ROUTE,
     RSN_NONE,
+    RSN_RATE,
     RSN_REPLACED,
     RSN_ROQ_FULL,
     RSN_RX_ERROR,
@@ -38,18 +48,21 @@ from sta_model import (
     TYPE_ETH,
     TYPE_UDP,
     Entry,
+    Profile,
     StateModel,
     channel_of_source,
     commit,
     make_key,
     pack,
+    rate_cost,
+    rate_time,
     unpack,
 )
 
 LOOKUP_LATENCY = 8
 # from the last message or result of an entry to its outcome: the registered
-# ready check, the commit select and six pipeline stages
-MIN_COMMIT_LATENCY = 8
+# ready check, the commit select and seven pipeline stages
+MIN_COMMIT_LATENCY = 9
 INIT_TIMEOUT = 6000
 HOT_STATE = [3, 4, NUM_STATE - 1]
 
@@ -77,7 +90,20 @@ class Channel:
         self.to_lookup = deque()
         self.no_pdu = deque()
         self.open = []
+        self.script = deque()
         self.traffic = Traffic()
+
+
+@dataclass
+class Scripted:
+    """An entry sent whole in one cycle, with a chosen lookup result."""
+
+    key: int
+    start: int
+    pdu: tuple
+    end: tuple
+    hit: int
+    action: int
 
 
 class Command:
@@ -99,6 +125,7 @@ class StaBench:
         self.responses = deque()
         self.lk_stall = 0.05
         self.st_rate = 0.0
+        self.st_ops = [ST_OP_INIT, ST_OP_READ]
         self.st_current = None
         self.st_issued = deque()
         self.state_pool = HOT_STATE
@@ -121,6 +148,25 @@ class StaBench:
         self.last_ev = None
         self.lk_sent = 0
         self.stall_cycles = 0
+        self.lk_hold = False
+        self.profiles = [Profile() for _ in range(NUM_PROF)]
+        self.stamp_fn = lambda chan: random.getrandbits(STAMP_W)
+        self.init_time_fn = lambda: random.getrandbits(64)
+        self.prof_of_state = None
+        self.rate_kinds = {}
+        self.outcomes = []
+        self.last_read = None
+
+    def set_profile(self, index, profile):
+        self.profiles[index] = profile
+        mode = cost = burst = 0
+        for prof, value in enumerate(self.profiles):
+            mode |= value.mode << (prof * RATE_MODE_W)
+            cost |= value.cost << (prof * RATE_COST_W)
+            burst |= value.burst << (prof * RATE_BURST_W)
+        self.dut.cfg_rate_mode.value = mode
+        self.dut.cfg_rate_cost.value = cost
+        self.dut.cfg_rate_burst.value = burst
 
     def error(self, text):
         if len(self.errors) < 20:
@@ -176,6 +222,8 @@ class StaBench:
             dest = random.getrandbits(20) | (1 << random.randrange(20))
         fields = {name: random.getrandbits(width) for name, (_, width) in ACTION_FIELDS.items()}
         fields.update(dest=dest, state_idx=state_idx, gen=gen)
+        if self.prof_of_state is not None:
+            fields["rate_prof"] = self.prof_of_state(state_idx)
         if random.random() >= self.sec_share:
             fields["sec_prof"] = 0
         return pack(fields, ACTION_FIELDS)
@@ -192,6 +240,31 @@ class StaBench:
         for ch in self.chans:
             chan = ch.chan
             traffic = ch.traffic
+            if ch.script:
+                if (room >> chan) & 1 and not ch.no_pdu and not ch.open:
+                    spec = ch.script.popleft()
+                    entry = Entry(chan=chan, index=ch.allocated % ch.depth, key=spec.key)
+                    entry.start = spec.start
+                    entry.pdu = spec.pdu
+                    entry.end = spec.end
+                    entry.preset = (spec.hit, spec.action)
+                    entry.last_input = self.cycle
+                    ch.allocated += 1
+                    ch.pending.append(entry)
+                    ch.to_lookup.append(entry)
+                    handle_valid, handle, length, reason = spec.pdu
+                    key_valid |= 1 << chan
+                    keys |= spec.key << (chan * KEY_W)
+                    key_stamp |= spec.start << (chan * STAMP_W)
+                    pdu_valid |= 1 << chan
+                    pdu_hv |= handle_valid << chan
+                    pdu_handle |= handle << (chan * CELL_IDX_W)
+                    pdu_len |= length << (chan * LEN_W)
+                    pdu_reason |= reason << (chan * REASON_W)
+                    end_valid |= 1 << chan
+                    end_reason |= spec.end[0] << (chan * REASON_W)
+                    end_stamp |= spec.end[1] << (chan * STAMP_W)
+                continue
             atomic = (
                 not ch.no_pdu
                 and not ch.open
@@ -204,6 +277,7 @@ class StaBench:
             if (room >> chan) & 1 and want_key:
                 key = self.random_key(chan)
                 entry = Entry(chan=chan, index=ch.allocated % ch.depth, key=key)
+                entry.start = self.stamp_fn(chan)
                 ch.allocated += 1
                 ch.pending.append(entry)
                 ch.to_lookup.append(entry)
@@ -211,7 +285,7 @@ class StaBench:
                 ch.open.append(entry)
                 key_valid |= 1 << chan
                 keys |= key << (chan * KEY_W)
-                key_stamp |= random.getrandbits(STAMP_W) << (chan * STAMP_W)
+                key_stamp |= entry.start << (chan * STAMP_W)
             else:
                 atomic = False
 
@@ -257,7 +331,7 @@ class StaBench:
 
     def drive_lookup(self):
         dut = self.dut
-        ready = 0 if random.random() < self.lk_stall else 1
+        ready = 0 if self.lk_hold or random.random() < self.lk_stall else 1
         dut.lkp_lk_ready.value = ready
         if not ready:
             self.stall_cycles += 1
@@ -280,8 +354,12 @@ class StaBench:
 
         if self.responses and self.responses[0][0] <= self.cycle:
             _, tag, entry = self.responses.popleft()
-            entry.hit = self.random_hit()
-            entry.action = self.random_action()
+            preset = getattr(entry, "preset", None)
+            if preset is None:
+                entry.hit = self.random_hit()
+                entry.action = self.random_action()
+            else:
+                entry.hit, entry.action = preset
             entry.last_input = max(entry.last_input, self.cycle)
             dut.lkp_rsp_valid.value = 1
             dut.lkp_rsp_tag.value = tag
@@ -297,8 +375,8 @@ class StaBench:
                 index = random.choice(self.state_pool)
             else:
                 index = random.randrange(NUM_STATE)
-            op = random.choice([ST_OP_INIT, ST_OP_READ])
-            self.st_current = Command(op, index, random.getrandbits(64), random.getrandbits(64))
+            op = random.choice(self.st_ops)
+            self.st_current = Command(op, index, random.getrandbits(64), self.init_time_fn())
         if self.st_current is None:
             dut.csr_st_valid.value = 0
             return
@@ -355,10 +433,15 @@ class StaBench:
                 f"channel {chan} entry {entry.index} committed {self.cycle - entry.last_input} "
                 "cycles after its last input"
             )
-        expected = commit(entry, self.state)
+        expected = commit(entry, self.state, self.profiles)
         self.commits += 1
         self.accepts += expected.accept
         self.reasons[expected.reason] = self.reasons.get(expected.reason, 0) + 1
+        if expected.rate is not None:
+            mode = self.profiles[unpack(entry.action, ACTION_FIELDS)["rate_prof"]].mode
+            kind = (mode, expected.rate.kind)
+            self.rate_kinds[kind] = self.rate_kinds.get(kind, 0) + 1
+        self.outcomes.append((entry, int(dut.sta_ev_reason.value), expected))
 
         seen = (
             int(dut.sta_ev_accept.value),
@@ -429,6 +512,7 @@ class StaBench:
                 int(dut.sta_st_rd_gen.value),
             )
             want = self.state.get(cmd.index)
+            self.last_read = seen
             if seen != want:
                 self.error(f"state read of {cmd.index}: {seen}, expected {want}")
             self.st_reads += 1
@@ -455,7 +539,7 @@ class StaBench:
 
     def idle(self):
         return (
-            all(not ch.pending for ch in self.chans)
+            all(not ch.pending and not ch.script for ch in self.chans)
             and not self.responses
             and not self.st_issued
             and self.st_current is None
@@ -481,7 +565,8 @@ class StaBench:
         self.log.info(
             "cycles %d, commits %d, accepted %d, reasons %s, state reads %d, inits %d, "
             "lookup stalls %d, longest commit run %d, longest slot run %d, "
-            "back-to-back same state %d, init then commit at distance 1..3 %s",
+            "back-to-back same state %d, init then commit at distance 1..3 %s, "
+            "rate checks by mode and kind %s",
             self.cycle,
             self.commits,
             self.accepts,
@@ -493,13 +578,13 @@ class StaBench:
             self.max_slot_run,
             self.same_state_back_to_back,
             self.init_then_commit,
+            dict(sorted(self.rate_kinds.items())),
         )
         assert not self.errors, f"{len(self.errors)} errors, first: {self.errors[0]}"
 
 
 async def start(dut, seed_offset=0):
     random.seed(cocotb.RANDOM_SEED + seed_offset)
-    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
     dut.rst_n.value = 0
     for name in (
         "ing_key_valid",
@@ -523,8 +608,14 @@ async def start(dut, seed_offset=0):
         "csr_st_index",
         "csr_st_fresh",
         "csr_st_rate_time",
+        "cfg_rate_mode",
+        "cfg_rate_cost",
+        "cfg_rate_burst",
     ):
         getattr(dut, name).value = 0
+    # inputs settle before the first edge, the RAM checkers run from time 0
+    await Timer(1, unit="ns")
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
     await ClockCycles(dut.clk, 5)
     dut.rst_n.value = 1
     for cycle in range(INIT_TIMEOUT):
@@ -638,3 +729,419 @@ async def test_generation_wrap(dut):
     bench.report()
     assert bench.st_inits == 20 and bench.st_reads == 20
     assert bench.state.gen(9) == 20 % 16
+
+
+# rate enforcement
+
+NS = 1 << 16  # one ns in the rate time unit
+START_NS_MASK = (1 << 48) - 1
+TIME_MASK = (1 << 64) - 1
+
+
+class TimeBase:
+    """Start stamps that follow the cycle count, with steps back and jumps ahead.
+
+    The epoch and ns bits 63:48 are random, the rate check must ignore them.
+    """
+
+    def __init__(self, bench, base_ns, ns_per_cycle=2):
+        self.bench = bench
+        self.base = base_ns
+        self.ns_per_cycle = ns_per_cycle
+        self.steps_back = 0
+
+    def now(self):
+        return (self.base + self.bench.cycle * self.ns_per_cycle) & START_NS_MASK
+
+    def stamp(self, _chan):
+        ns = (self.now() + random.randrange(4)) & START_NS_MASK
+        return (random.getrandbits(2) << 64) | (random.getrandbits(16) << 48) | ns
+
+    def step(self, ns):
+        self.base += ns
+        if ns < 0:
+            self.steps_back += 1
+
+    def near_time(self):
+        roll = random.random()
+        if roll < 0.3:
+            return random.getrandbits(64)
+        if roll < 0.4:
+            return 0
+        return (rate_time(self.now()) + random.randrange(-(1 << 26), 1 << 26)) & TIME_MASK
+
+
+def log_uniform(low, high):
+    return int(round(low * (high / low) ** random.random()))
+
+
+# cost and burst ranges by band: light, mixed, heavy, cost above the burst
+BYTE_BANDS = [((100, 500), (50, 800)), ((1000, 3000), (100, 300)), ((3000, 6000), (200, 400)),
+              ((3000, 8000), (10, 60))]
+PDU_BANDS = [((2, 10), (20, 400)), ((20, 60), (60, 200)), ((60, 150), (150, 400)),
+             ((50, 100), (5, 40))]
+INTERVAL_BANDS = [(2, 10), (20, 60), (60, 150), (150, 400)]
+
+
+def random_profile(mode, band):
+    """Profile of one mode, with a per-route interval of about 40 ns in mind."""
+    if mode == RATE_BUCKET_BYTES:
+        cost, burst = BYTE_BANDS[band]
+        return Profile(mode, log_uniform(*cost), log_uniform(*burst))
+    if mode == RATE_BUCKET_PDUS:
+        cost, burst = PDU_BANDS[band]
+        return Profile(mode, log_uniform(cost[0] * NS, cost[1] * NS), log_uniform(*burst))
+    if mode == RATE_INTERVAL:
+        low, high = INTERVAL_BANDS[band]
+        return Profile(mode, log_uniform(low * NS, high * NS), random.getrandbits(32))
+    return Profile(RATE_OFF, random.getrandbits(32), random.getrandbits(32))
+
+
+def route_action(bench, state_idx, prof, dest=1 << 16):
+    fields = {name: 0 for name in ACTION_FIELDS}
+    fields.update(dest=dest, state_idx=state_idx, gen=bench.state.gen(state_idx), rate_prof=prof)
+    return pack(fields, ACTION_FIELDS)
+
+
+def stamp_at(ns):
+    """A start stamp with the given low 48 bits of ns and random upper bits."""
+    return (random.getrandbits(2) << 64) | (random.getrandbits(16) << 48) | (ns & START_NS_MASK)
+
+
+async def settle(bench, cycles=12):
+    for _ in range(4000):
+        await RisingEdge(bench.dut.clk)
+        if bench.idle():
+            break
+    else:
+        raise AssertionError("bench did not go idle")
+    await ClockCycles(bench.dut.clk, cycles)
+
+
+async def state_command(bench, op, index, rate_time_value=0):
+    while bench.st_current is not None:
+        await RisingEdge(bench.dut.clk)
+    bench.st_current = Command(op, index, random.getrandbits(64), rate_time_value)
+    await settle(bench, 2)
+
+
+async def stored_time(bench, index):
+    """Rate time of a route, read back from the unit and checked against the model."""
+    await state_command(bench, ST_OP_READ, index)
+    return bench.last_read[1]
+
+
+async def send(bench, chan, state_idx, prof, start, length, reason=RSN_NONE):
+    """One entry with a hit on the route; returns the observed and expected reasons."""
+    if chan == CHAN_CAN:
+        key = make_key(TYPE_CAN, random.randrange(NUM_CAN), random.getrandbits(11))
+    else:
+        key = make_key(TYPE_ETH, NUM_CAN + chan, random.getrandbits(28))
+    done = len(bench.outcomes)
+    bench.chans[chan].script.append(
+        Scripted(
+            key=key,
+            start=start,
+            pdu=(1, random.getrandbits(CELL_IDX_W), length, reason),
+            end=(RSN_NONE, random.getrandbits(STAMP_W)),
+            hit=HIT_EXACT,
+            action=route_action(bench, state_idx, prof),
+        )
+    )
+    await settle(bench, 2)
+    assert len(bench.outcomes) == done + 1, "scripted entry got no outcome"
+    _, seen, expected = bench.outcomes[-1]
+    return seen, expected
+
+
+def finish(bench):
+    bench.report()
+    assert not bench.errors
+
+
+@cocotb.test()
+async def test_rate_random(dut):
+    """Random stamps, lengths and profiles of every mode on all five channels."""
+    bench = await start(dut, 4)
+    clock = TimeBase(bench, (1 << 48) - 9000)  # ns bits 47:0 wrap during the run
+    bench.stamp_fn = clock.stamp
+    bench.init_time_fn = clock.near_time
+    bench.state_pool = [256 + prof for prof in range(NUM_PROF)]
+    bench.hot_share = 0.85
+    bench.prof_of_state = lambda index: index % NUM_PROF
+    bench.wrong_gen = 0.03
+    bench.sec_share = 0.03
+    bench.no_hit_share = 0.03
+    modes = [RATE_OFF, RATE_BUCKET_BYTES, RATE_BUCKET_PDUS, RATE_INTERVAL]
+    settings = [(mode, band) for mode in modes for band in range(4)]
+    random.shuffle(settings)
+    for prof, (mode, band) in enumerate(settings):
+        bench.set_profile(prof, random_profile(mode, band))
+
+    phases = [
+        # (cycles, key, pdu, end, state command rate)
+        (2500, 0.3, 0.5, 0.4, 0.01),
+        (2500, 0.8, 0.9, 0.3, 0.02),
+        (2500, 0.15, 0.3, 0.5, 0.02),
+        (2500, 0.6, 0.7, 0.2, 0.01),
+    ]
+    for cycles, key, pdu, end, st_rate in phases:
+        bench.set_traffic(range(NUM_CHAN), key=key, pdu=pdu, end=end)
+        bench.set_traffic([CHAN_CAN], atomic=0.5)
+        bench.st_rate = st_rate
+        for _ in range(cycles // 250):
+            await ClockCycles(dut.clk, 250)
+            roll = random.random()
+            if roll < 0.25:
+                clock.step(-random.randrange(10, 4000))
+            elif roll < 0.4:
+                clock.step(random.randrange(100, 20000))
+    await bench.drain()
+    bench.report()
+    assert bench.commits > 5000, "too few commits"
+    assert clock.steps_back > 0
+    assert bench.reasons.get(RSN_RATE, 0) > 0, "no rate drop"
+    # an interval route passes only when its time is not ahead of the stamp
+    for mode in (RATE_BUCKET_BYTES, RATE_BUCKET_PDUS, RATE_INTERVAL):
+        kinds = ("full", "late", "idle") + (("ahead",) if mode != RATE_INTERVAL else ())
+        for kind in kinds:
+            assert bench.rate_kinds.get((mode, kind), 0) > 0, f"mode {mode} never saw {kind}"
+    assert bench.rate_kinds.get((RATE_OFF, "off"), 0) > 0
+    for mode in (RATE_BUCKET_BYTES, RATE_BUCKET_PDUS):
+        assert bench.rate_kinds.get((mode, "over"), 0) > 0, f"mode {mode}: no PDU above its burst"
+
+
+@cocotb.test()
+async def test_rate_boundary(dut):
+    """Stored time exactly at the limit and one unit beyond, in every mode."""
+    bench = await start(dut, 5)
+    profiles = {
+        RATE_BUCKET_BYTES: Profile(RATE_BUCKET_BYTES, 3001, 500),
+        RATE_BUCKET_PDUS: Profile(RATE_BUCKET_PDUS, 5_000_017, 300),
+        RATE_INTERVAL: Profile(RATE_INTERVAL, 1_234_567, 7),
+    }
+    index = 1000
+    checked = 0
+    for mode, profile in profiles.items():
+        prof = 8 + mode
+        bench.set_profile(prof, profile)
+        # mid range, and a time whose t + tau wraps past 2^64
+        for start_ns in (0x1234_5678_9ABC, START_NS_MASK - 20):
+            length = 777
+            t = rate_time(start_ns)
+            cost, tau = rate_cost(profile, length)
+            limit = (t + tau - cost) & TIME_MASK
+            ceiling = (t + tau) & TIME_MASK
+            cases = [
+                (limit, RSN_NONE, (limit + cost) & TIME_MASK if mode != RATE_INTERVAL else None),
+                ((limit + 1) & TIME_MASK, RSN_RATE, None),
+                (ceiling, RSN_RATE, None),
+                ((ceiling + 1) & TIME_MASK, RSN_NONE, (t + cost) & TIME_MASK),
+                ((t - 1) & TIME_MASK, RSN_NONE, (t + cost) & TIME_MASK),
+                ((t + 1) & TIME_MASK, RSN_NONE if mode != RATE_INTERVAL else RSN_RATE, None),
+            ]
+            for stored, want_reason, want_time in cases:
+                await state_command(bench, ST_OP_INIT, index, stored)
+                chan = random.randrange(NUM_CHAN)
+                seen, expected = await send(bench, chan, index, prof, stamp_at(start_ns), length)
+                assert expected.reason == want_reason, (mode, stored - t, expected.reason)
+                assert seen == want_reason, f"mode {mode} stored t{stored - t:+d}: reason {seen}"
+                after = await stored_time(bench, index)
+                if want_reason != RSN_NONE:
+                    assert after == stored, "a rate drop changed the stored time"
+                elif want_time is not None:
+                    assert after == want_time, f"stored time {after:#x}, expected {want_time:#x}"
+                checked += 1
+    assert checked == 36
+    finish(bench)
+
+
+@cocotb.test()
+async def test_rate_over_burst(dut):
+    """A 1,500-byte frame against a 1,400-byte burst, then a 64-byte frame."""
+    bench = await start(dut, 6)
+    prof = 3
+    index = 2000
+    bench.set_profile(prof, Profile(RATE_BUCKET_BYTES, NS, 1400))  # 1 ns per byte
+    t_big = 5_000_000
+    t_small = t_big + 8
+    for margin, want in ((0, RSN_NONE), (1, RSN_RATE)):
+        # the small frame sits exactly at its limit, or one unit past it
+        stored = rate_time(t_small) + 1400 * NS - 64 * NS + margin
+        await state_command(bench, ST_OP_INIT, index, stored)
+        for chan in (0, CHAN_CAN):
+            seen, expected = await send(bench, chan, index, prof, stamp_at(t_big), 1500)
+            assert seen == RSN_RATE and expected.rate.kind == "over"
+            assert await stored_time(bench, index) == stored, "the dropped frame moved the bucket"
+        seen, expected = await send(bench, 1, index, prof, stamp_at(t_small), 64)
+        assert seen == want and expected.reason == want
+        after = await stored_time(bench, index)
+        assert after == (stored + 64 * NS if want == RSN_NONE else stored)
+
+    # an idle route still refuses the oversized frame
+    await state_command(bench, ST_OP_INIT, index, 0)
+    seen, _ = await send(bench, 2, index, prof, stamp_at(t_big + 100_000), 1500)
+    assert seen == RSN_RATE
+    seen, _ = await send(bench, 2, index, prof, stamp_at(t_big + 100_000), 1400)
+    assert seen == RSN_NONE
+    finish(bench)
+
+
+@cocotb.test()
+async def test_rate_idle_after_step_back(dut):
+    """Stamps that go back: a stored time beyond t + tau counts as idle."""
+    bench = await start(dut, 7)
+    prof = 4
+    index = 3000
+    bench.set_profile(prof, Profile(RATE_BUCKET_PDUS, 10 * NS, 30))
+    await state_command(bench, ST_OP_INIT, index, 0)
+    now = 7_000_000
+    reasons = []
+    for step in range(6):
+        seen, _ = await send(bench, step % NUM_CHAN, index, prof, stamp_at(now + step), 100)
+        reasons.append(seen)
+    # a burst of 30 ns at 10 ns a PDU, one ns apart: three pass, then drops
+    assert reasons == [RSN_NONE] * 3 + [RSN_RATE] * 3, reasons
+    assert await stored_time(bench, index) == rate_time(now) + 30 * NS
+
+    # a small step back keeps the bucket: the stored time is not beyond t + tau
+    seen, expected = await send(bench, 0, index, prof, stamp_at(now + 1), 100)
+    assert seen == RSN_RATE and expected.rate.kind == "full"
+
+    # a large step back makes the route idle
+    back = now - 1_000_000
+    seen, expected = await send(bench, 1, index, prof, stamp_at(back), 100)
+    assert seen == RSN_NONE and expected.rate.kind == "idle"
+    assert await stored_time(bench, index) == rate_time(back) + 10 * NS
+    reasons = []
+    for step in range(1, 4):
+        seen, _ = await send(bench, CHAN_CAN, index, prof, stamp_at(back + step), 100)
+        reasons.append(seen)
+    assert reasons == [RSN_NONE, RSN_NONE, RSN_RATE], reasons
+    assert await stored_time(bench, index) == rate_time(back) + 30 * NS
+
+    # a step back across the 48-bit wrap of the ns stamp
+    await state_command(bench, ST_OP_INIT, index, rate_time(5))
+    seen, expected = await send(bench, 2, index, prof, stamp_at(START_NS_MASK - 1_000), 100)
+    assert seen == RSN_NONE and expected.rate.kind == "idle"
+    finish(bench)
+
+
+@cocotb.test()
+async def test_rate_back_to_back(dut):
+    """Commits one per cycle on one route with rate profiles on."""
+    bench = await start(dut, 8)
+    clock = TimeBase(bench, 40_000_000, ns_per_cycle=1)
+    bench.stamp_fn = clock.stamp
+    bench.init_time_fn = clock.near_time
+    bench.state_pool = [7]
+    bench.hot_share = 1.0
+    bench.no_hit_share = 0.0
+    bench.wrong_gen = 0.02
+    bench.sec_share = 0.02
+    bench.lk_stall = 0.0
+    bench.prof_of_state = lambda index: 7
+    settings = [
+        Profile(RATE_BUCKET_PDUS, 2 * NS, 20),
+        Profile(RATE_BUCKET_BYTES, 600, 30),
+        Profile(RATE_INTERVAL, NS // 2, 0),
+    ]
+    await state_command(bench, ST_OP_INIT, 7, rate_time(clock.now()))
+    for rounds, profile in enumerate(settings):
+        bench.set_profile(7, profile)
+        per_chan = 32
+        target = [ch.allocated + per_chan for ch in bench.chans]
+        bench.set_traffic(range(4), key=1.0, pdu=1.0, end=0.0, hold_end=True)
+        for chan in range(4):
+            bench.chans[chan].traffic.key_limit = target[chan]
+        for _ in range(400):
+            await RisingEdge(dut.clk)
+            filled = all(bench.chans[chan].allocated >= target[chan] for chan in range(4))
+            if filled and not bench.responses and all(not ch.to_lookup for ch in bench.chans):
+                break
+        await ClockCycles(dut.clk, 5)
+        bench.max_ev_run = 0
+        bench.max_slot_run = 0
+        first = len(bench.outcomes)
+        if rounds == 2:
+            # reads between the commits, an init would replace the route
+            bench.st_ops = [ST_OP_READ]
+            bench.st_rate = 0.2
+        bench.set_traffic(range(4), hold_end=False, force_end=True)
+        await ClockCycles(dut.clk, 1)
+        bench.set_traffic(range(4), end=0.0)
+        await ClockCycles(dut.clk, 4 * per_chan + 40)
+        bench.st_rate = 0.0
+        await ClockCycles(dut.clk, 40)
+        if rounds < 2:
+            assert bench.max_ev_run >= 4 * per_chan, f"commit run {bench.max_ev_run}"
+        else:
+            assert bench.max_slot_run >= 4 * per_chan, f"slot run {bench.max_slot_run}"
+        reasons = [seen for _, seen, _ in bench.outcomes[first:]]
+        assert RSN_NONE in reasons and RSN_RATE in reasons, f"round {rounds}: {reasons}"
+        for chan in range(4):
+            bench.chans[chan].traffic.key_limit = None
+        bench.set_traffic(range(4), key=0.0)
+        await state_command(bench, ST_OP_READ, 7)
+    await bench.drain()
+    bench.report()
+    assert bench.same_state_back_to_back >= 2 * (4 * 32 - 1), "commits were not back to back"
+
+
+@cocotb.test()
+async def test_rate_profile_change(dut):
+    """A profile written between commits applies to every later commit."""
+    bench = await start(dut, 9)
+    prof = 5
+    index = 4000
+    now = 9_000_000
+    bench.set_profile(prof, Profile(RATE_BUCKET_PDUS, 100 * NS, 100))
+    await state_command(bench, ST_OP_INIT, index, rate_time(now))
+    seen, _ = await send(bench, 0, index, prof, stamp_at(now), 200)
+    assert seen == RSN_NONE
+    seen, _ = await send(bench, 1, index, prof, stamp_at(now + 10), 200)
+    assert seen == RSN_RATE
+    assert await stored_time(bench, index) == rate_time(now + 100)
+
+    # bytes at 1/65536 ns each with a 1 us burst: the same route now passes
+    bench.set_profile(prof, Profile(RATE_BUCKET_BYTES, 1, 1000))
+    seen, _ = await send(bench, 2, index, prof, stamp_at(now + 20), 200)
+    assert seen == RSN_NONE
+    assert await stored_time(bench, index) == rate_time(now + 100) + 200
+
+    # off: passes and leaves the time alone
+    bench.set_profile(prof, Profile(RATE_OFF, 100 * NS, 0))
+    for step in range(3):
+        seen, expected = await send(bench, CHAN_CAN, index, prof, stamp_at(now + 30 + step), 200)
+        assert seen == RSN_NONE and expected.rate.kind == "off"
+    assert await stored_time(bench, index) == rate_time(now + 100) + 200
+
+    # entries that wait in the queue across the write take the new profile
+    bench.set_profile(prof, Profile(RATE_INTERVAL, 50 * NS, 0))
+    first = len(bench.outcomes)
+    bench.lk_hold = True
+    waiting = []
+    for chan in range(4):
+        entry_start = stamp_at(now + 200 + chan)
+        bench.chans[chan].script.append(
+            Scripted(
+                key=make_key(TYPE_ETH, NUM_CAN + chan, chan),
+                start=entry_start,
+                pdu=(1, chan, 64, RSN_NONE),
+                end=(RSN_NONE, 0),
+                hit=HIT_EXACT,
+                action=route_action(bench, index, prof),
+            )
+        )
+        waiting.append(entry_start)
+    await ClockCycles(dut.clk, 30)
+    assert all(not ch.script for ch in bench.chans) and len(bench.outcomes) == first
+    # under the interval profile only one of the four would pass
+    bench.set_profile(prof, Profile(RATE_BUCKET_PDUS, 50 * NS, 1000))
+    await ClockCycles(dut.clk, 5)
+    bench.lk_hold = False
+    await settle(bench)
+    reasons = [seen for _, seen, _ in bench.outcomes[first:]]
+    assert reasons == [RSN_NONE] * 4, reasons
+    await stored_time(bench, index)
+    finish(bench)
