@@ -599,8 +599,9 @@ Registers
 
 Registers are 32 bits wide at byte addresses. ``pready`` is high in every
 access phase. An access to an address not listed here returns zero with
-``pslverr`` set. Writes to read-only registers are ignored. Byte strobes are
-honored on read-write registers.
+``pslverr`` set. Writes to read-only (RO) registers are ignored, and
+write-only (WO) registers read as zero. Byte strobes are honored on
+read-write (RW) registers.
 
 .. list-table:: Register map
    :header-rows: 1
@@ -634,7 +635,7 @@ honored on read-write registers.
      - IRQ_STATUS
      - W1C
      - 0
-     - 2 CMD_DONE
+     - 0 DROP_LOGGED, 1 LOG_OVERFLOW, 2 CMD_DONE, 3 TIME_STEP
    * - 0x0014
      - IRQ_ENABLE
      - RW
@@ -791,6 +792,31 @@ honored on read-write registers.
      - RO
      - 0
      - accepted outcomes
+   * - 0x0800
+     - LOG_COUNT
+     - RO
+     - 0
+     - 8:0 entries held in the drop log, 0 to 256
+   * - 0x0804
+     - LOG_LOST
+     - RO
+     - 0
+     - drops that got no log entry
+   * - 0x0808
+     - LOG_POP
+     - WO
+     - 0
+     - a write of any value takes the oldest log entry, a read returns zero
+   * - 0x0810
+     - LOG_ENTRY0
+     - RO
+     - 0
+     - 0 VALID, 7:4 REASON, 12:8 SOURCE, 28:16 STATE_IDX
+   * - 0x0814, 0x0818
+     - LOG_ENTRY1, LOG_ENTRY2
+     - RO
+     - 0
+     - TIME bits 31:0 and 63:32
 
 Addresses and MAC addresses in template registers are numbers whose most
 significant byte is sent first. Counters wrap at 2^32.
@@ -842,6 +868,95 @@ A frame sent to several destinations is handled by each independently, in
 an order the specification leaves free. On one Ethernet port, frames of one
 class leave in commit order. On a CAN bus, frames leave in priority order
 as far as they wait in the queue together.
+
+Drop log and interrupt
+----------------------
+
+Drop log
+~~~~~~~~
+
+The drop log keeps the 256 most recent drops in a ring for software to
+read. Every drop that is counted in ``DROP_CNT`` is offered to the log:
+drops at commit, drops at ingress (frames that formed no entry) and transmit
+drops at a full egress queue. An entry holds the fields below, which a pop
+loads into ``LOG_ENTRY0`` to ``LOG_ENTRY2``.
+
+.. list-table:: Log entry
+   :header-rows: 1
+
+   * - field
+     - register and bits
+     - meaning
+   * - VALID
+     - ``LOG_ENTRY0`` 0
+     - the pop found an entry
+   * - REASON
+     - ``LOG_ENTRY0`` 7:4
+     - drop reason code
+   * - SOURCE
+     - ``LOG_ENTRY0`` 12:8
+     - source port, or the egress port for an egress-full drop
+   * - STATE_IDX
+     - ``LOG_ENTRY0`` 28:16
+     - for a drop at commit, the state index of the action that the lookup
+       found, otherwise 0
+   * - TIME
+     - ``LOG_ENTRY1``, ``LOG_ENTRY2``
+     - ``time_ns`` in the cycle the entry was written
+
+The log writes at most one entry per cycle. Drops wait for it in three
+queues: drops at commit (4 entries), drops at ingress (4 entries) and
+egress-full drops (3 per egress port). The log serves the queues in turn in
+the order commit, ingress, egress, starting after the queue it served last
+and skipping empty queues. Within the egress queue the ports are served in
+the same way, in port order from the port after the last one served. After
+reset the commit queue and egress port 0 come first. A drop is written at
+the earliest three cycles after the unit that dropped it reported it, and
+drops reported in the same cycle enter their queues together.
+
+A drop that finds its queue full in the cycle after it was reported gets no
+entry. It is counted in ``LOG_LOST`` and sets ``LOG_OVERFLOW``, and it is
+still counted in ``DROP_CNT``. A queue counts as full even when the log
+takes an entry from it in the same cycle. When the log holds 256 entries, a
+new entry replaces the oldest one and sets ``LOG_OVERFLOW``.
+
+Software reads the log oldest first. A write to ``LOG_POP`` removes the
+oldest entry and loads it into the entry registers with VALID set. When the
+log is empty, it clears all three entry registers. The registers keep their
+value until the next pop, so a read never changes the log. The pop takes
+effect in the setup phase of its transfer: it takes the oldest entry written
+before that cycle, and an entry written in that cycle is added after the
+pop. A full log therefore loses nothing to an entry that arrives with a
+pop. ``LOG_COUNT`` gives the number of entries held.
+
+Interrupt
+~~~~~~~~~
+
+``irq`` is high when a bit is set in both ``IRQ_STATUS`` and
+``IRQ_ENABLE``, one cycle after the bits are set.
+
+.. list-table:: Interrupt status bits
+   :header-rows: 1
+
+   * - bit
+     - name
+     - set when
+   * - 0
+     - DROP_LOGGED
+     - an entry was written to the drop log
+   * - 1
+     - LOG_OVERFLOW
+     - an unread entry was replaced, or a drop got no entry
+   * - 2
+     - CMD_DONE
+     - a table or state command finished
+   * - 3
+     - TIME_STEP
+     - ``time_step`` was high
+
+A status bit is set at the end of the cycle of its event and stays set
+until software writes a one to it. An event in the access phase of that write
+keeps the bit set.
 
 Reset and initialization
 ------------------------

@@ -58,6 +58,14 @@
 #define CVY_REG_TXDROP_CNT_BASE 0x0480u
 #define CVY_REG_ACCEPT_CNT 0x04f0u
 
+/* drop log */
+#define CVY_REG_LOG_COUNT 0x0800u
+#define CVY_REG_LOG_LOST 0x0804u
+#define CVY_REG_LOG_POP 0x0808u
+#define CVY_REG_LOG_ENTRY0 0x0810u
+#define CVY_REG_LOG_ENTRY1 0x0814u
+#define CVY_REG_LOG_ENTRY2 0x0818u
+
 /* arrayed registers */
 #define CVY_PORT_REG(port, reg) (CVY_REG_PORT_BASE + (port) * CVY_REG_PORT_STRIDE + (reg))
 #define CVY_DROP_CNT(reason) (CVY_REG_DROP_CNT_BASE + 4u * (reason))
@@ -86,6 +94,14 @@
 #define CVY_TBL_HASH0_LSB 0
 #define CVY_TBL_HASH1_LSB 16
 #define CVY_IRQ_CMD_DONE_BIT 2
+#define CVY_IRQ_DROP_LOGGED_BIT 0
+#define CVY_IRQ_LOG_OVERFLOW_BIT 1
+#define CVY_IRQ_TIME_STEP_BIT 3
+#define CVY_LOG_ENTRY_VALID_BIT 0
+#define CVY_LOG_ENTRY_REASON_LSB 4
+#define CVY_LOG_ENTRY_SOURCE_LSB 8
+#define CVY_LOG_ENTRY_STATE_IDX_LSB 16
+#define CVY_LOG_DEPTH 256u
 
 /* reset values */
 #define CVY_TUN_ETYPE_RESET 0x88b5u

@@ -2,3 +2,5 @@ rtl/csr/cvy_csr.v
 rtl/csr/cvy_csr_cfg.v
 rtl/csr/cvy_csr_cmd.v
 rtl/csr/cvy_csr_cnt.v
+rtl/csr/cvy_csr_fifo.v
+rtl/csr/cvy_csr_log.v

@@ -1,1 +1,3 @@
 rtl/csr/cvy_csr_chk.sv
+rtl/csr/cvy_csr_fifo_chk.sv
+rtl/csr/cvy_csr_log_chk.sv

@@ -82,7 +82,8 @@ module cvy_csr (
   `include "cvy_defs.vh"
   `include "cvy_regs.vh"
 
-  localparam [31:0] IRQ_BITS = 32'd1 << IRQ_CMD_DONE_BIT;
+  localparam [31:0] IRQ_BITS = (32'd1 << IRQ_DROP_LOGGED_BIT) | (32'd1 << IRQ_LOG_OVERFLOW_BIT) |
+      (32'd1 << IRQ_CMD_DONE_BIT) | (32'd1 << IRQ_TIME_STEP_BIT);
 
   input wire clk;
   input wire rst_n;
@@ -173,6 +174,9 @@ module cvy_csr (
   reg [31:0] irq_status_q;
   reg [31:0] irq_enable_q;
   wire [31:0] new_word;
+  wire [31:0] irq_set;
+  wire [31:0] irq_clear;
+  wire [31:0] written_ones;
 
   wire cfg_hit;
   wire [APB_DATA_W-1:0] cfg_data;
@@ -180,6 +184,11 @@ module cvy_csr (
   wire [APB_DATA_W-1:0] cmd_data;
   wire cnt_hit;
   wire [APB_DATA_W-1:0] cnt_data;
+  wire log_hit;
+  wire [APB_DATA_W-1:0] log_data;
+  wire log_pop;
+  wire log_logged;
+  wire log_overflow;
   wire unused_inputs;
   wire tbl_busy;
   wire st_busy;
@@ -197,9 +206,7 @@ module cvy_csr (
     end
   endfunction
 
-  // time, protection and per-event detail are not used by any register
-  assign unused_inputs = ^{time_ns, time_step, apb_pprot, sta_ev_source, sta_ev_state_idx,
-      ing_drop_source, egr_sent_valid};
+  assign unused_inputs = ^{apb_pprot, egr_sent_valid};
 
   // apb: decode and read in the setup phase, answer from flops in the access phase
   assign apb_pready = 1'b1;
@@ -209,12 +216,18 @@ module cvy_csr (
   assign cmd_addr = apb_paddr == REG_TBL_CMD || apb_paddr == REG_ST_CMD;
   assign cmd_refused = apb_pwrite && cmd_addr && (tbl_busy || st_busy || !init_done);
 
+  // the pop acts in the setup phase, so the entry registers are loaded before
+  // the next transfer can read them
+  assign log_pop = setup && apb_pwrite && apb_paddr == REG_LOG_POP;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       apb_prdata  <= {APB_DATA_W{1'b0}};
       apb_pslverr <= 1'b0;
     end else if (setup) begin
-      apb_prdata  <= (rd_hit && !apb_pwrite) ? rd_data : {APB_DATA_W{1'b0}};
+      // every block reads zero where it has no register, so the hit only
+      // decides pslverr and stays off the data path
+      apb_prdata  <= apb_pwrite ? {APB_DATA_W{1'b0}} : rd_data;
       apb_pslverr <= !rd_hit || cmd_refused;
     end else begin
       apb_prdata  <= {APB_DATA_W{1'b0}};
@@ -233,17 +246,20 @@ module cvy_csr (
 
   assign new_word = merge(rd_data, apb_pwdata, apb_pstrb);
 
+  // an event in the cycle of a clearing write keeps its bit set
+  assign irq_set = ({31'd0, log_logged} << IRQ_DROP_LOGGED_BIT) |
+      ({31'd0, log_overflow} << IRQ_LOG_OVERFLOW_BIT) | ({31'd0, cmd_done} << IRQ_CMD_DONE_BIT) |
+      ({31'd0, time_step} << IRQ_TIME_STEP_BIT);
+  assign written_ones = merge(32'd0, apb_pwdata, apb_pstrb);
+  assign irq_clear = (wr_en && apb_paddr == REG_IRQ_STATUS) ? written_ones : 32'd0;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       irq_status_q <= 32'd0;
       irq_enable_q <= 32'd0;
       irq <= 1'b0;
     end else begin
-      if (cmd_done) begin
-        irq_status_q[IRQ_CMD_DONE_BIT] <= 1'b1;
-      end else if (wr_en && apb_paddr == REG_IRQ_STATUS) begin
-        irq_status_q <= irq_status_q & ~(merge(32'd0, apb_pwdata, apb_pstrb) & IRQ_BITS);
-      end
+      irq_status_q <= ((irq_status_q & ~irq_clear) | irq_set) & IRQ_BITS;
       if (wr_en && apb_paddr == REG_IRQ_ENABLE) begin
         irq_enable_q <= new_word & IRQ_BITS;
       end
@@ -268,8 +284,8 @@ module cvy_csr (
       REG_IRQ_STATUS: rd_data = irq_status_q;
       REG_IRQ_ENABLE: rd_data = irq_enable_q;
       default: begin
-        rd_hit  = cfg_hit || cmd_hit || cnt_hit;
-        rd_data = cfg_data | cmd_data | cnt_data;
+        rd_hit  = cfg_hit || cmd_hit || cnt_hit || log_hit;
+        rd_data = cfg_data | cmd_data | cnt_data | log_data;
       end
     endcase
   end
@@ -358,6 +374,27 @@ module cvy_csr (
       .ing_drop_valid(ing_drop_valid),
       .ing_drop_reason(ing_drop_reason),
       .egr_drop_valid(egr_drop_valid)
+  );
+
+  cvy_csr_log u_log (
+      .clk(clk),
+      .rst_n(rst_n),
+      .addr(apb_paddr),
+      .rd_hit(log_hit),
+      .rd_data(log_data),
+      .pop(log_pop),
+      .time_ns(time_ns),
+      .sta_ev_valid(sta_ev_valid),
+      .sta_ev_accept(sta_ev_accept),
+      .sta_ev_reason(sta_ev_reason),
+      .sta_ev_source(sta_ev_source),
+      .sta_ev_state_idx(sta_ev_state_idx),
+      .ing_drop_valid(ing_drop_valid),
+      .ing_drop_reason(ing_drop_reason),
+      .ing_drop_source(ing_drop_source),
+      .egr_drop_valid(egr_drop_valid),
+      .logged(log_logged),
+      .overflow(log_overflow)
   );
 
 endmodule

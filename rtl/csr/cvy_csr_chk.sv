@@ -3,6 +3,8 @@ module cvy_csr_chk (
     rst_n,
     apb_psel,
     apb_penable,
+    apb_pwrite,
+    apb_paddr,
     apb_pready,
     apb_prdata,
     apb_pslverr,
@@ -27,7 +29,9 @@ module cvy_csr_chk (
     tbl_busy,
     st_busy,
     irq_status_q,
-    irq_enable_q
+    irq_enable_q,
+    rd_hit,
+    rd_data
 );
 
   `include "cvy_defs.vh"
@@ -36,6 +40,8 @@ module cvy_csr_chk (
   input logic rst_n;
   input logic apb_psel;
   input logic apb_penable;
+  input logic apb_pwrite;
+  input logic [APB_ADDR_W-1:0] apb_paddr;
   input logic apb_pready;
   input logic [APB_DATA_W-1:0] apb_prdata;
   input logic apb_pslverr;
@@ -61,6 +67,8 @@ module cvy_csr_chk (
   input logic st_busy;
   input logic [31:0] irq_status_q;
   input logic [31:0] irq_enable_q;
+  input logic rd_hit;
+  input logic [APB_DATA_W-1:0] rd_data;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -69,6 +77,15 @@ module cvy_csr_chk (
   // apb
   always_ready :
   assert property (apb_pready);
+  // the log pop acts in the setup phase and relies on the access phase following
+  setup_then_access :
+  assert property (apb_psel && !apb_penable |=> apb_psel && apb_penable && $stable(
+      apb_pwrite
+  ) && $stable(
+      apb_paddr
+  ));
+  unmapped_reads_zero :
+  assert property (!rd_hit |-> rd_data == '0);
   answer_in_access :
   assert property (!(apb_psel && apb_penable) |-> !apb_pslverr && apb_prdata == '0);
 
@@ -76,6 +93,8 @@ module cvy_csr_chk (
   init_combined :
   assert property (init_done == $past(
       buf_init_done && lkp_init_done && sta_init_done && rel_init_done && egr_init_done
+  ) || $past(
+      !rst_n
   ));
 
   // command requests hold until taken, one command at a time

@@ -57,6 +57,14 @@ localparam REG_DROP_CNT_BASE = 16'h0400;
 localparam REG_TXDROP_CNT_BASE = 16'h0480;
 localparam REG_ACCEPT_CNT = 16'h04f0;
 
+// drop log
+localparam REG_LOG_COUNT = 16'h0800;
+localparam REG_LOG_LOST = 16'h0804;
+localparam REG_LOG_POP = 16'h0808;
+localparam REG_LOG_ENTRY0 = 16'h0810;
+localparam REG_LOG_ENTRY1 = 16'h0814;
+localparam REG_LOG_ENTRY2 = 16'h0818;
+
 // register values and fields
 localparam ID_VALUE = 32'h43565947;
 localparam VERSION_VALUE = 32'h00010000;
@@ -80,6 +88,14 @@ localparam ST_CMD_INDEX_LSB = 16;
 localparam TBL_HASH0_LSB = 0;
 localparam TBL_HASH1_LSB = 16;
 localparam IRQ_CMD_DONE_BIT = 2;
+localparam IRQ_DROP_LOGGED_BIT = 0;
+localparam IRQ_LOG_OVERFLOW_BIT = 1;
+localparam IRQ_TIME_STEP_BIT = 3;
+localparam LOG_ENTRY_VALID_BIT = 0;
+localparam LOG_ENTRY_REASON_LSB = 4;
+localparam LOG_ENTRY_SOURCE_LSB = 8;
+localparam LOG_ENTRY_STATE_IDX_LSB = 16;
+localparam LOG_DEPTH = 256;
 
 // reset values
 localparam TUN_ETYPE_RESET = 16'h88b5;

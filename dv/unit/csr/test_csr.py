@@ -1,9 +1,12 @@
 import random
+from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, Event, FallingEdge, RisingEdge
 from cocotbext.apb import Apb4Bus, ApbMaster
+from log_model import (CMD_DONE, DROP_LOGGED, IRQ_BITS, LOG_COUNT, LOG_DEPTH, LOG_ENTRY0, LOG_ENTRY1,
+                       LOG_ENTRY2, LOG_LOST, LOG_OVERFLOW, LOG_POP, TIME_STEP, Cycle, LogModel)
 
 # register map as the interface specification lists it
 ID_VALUE = 0x43565947
@@ -26,7 +29,6 @@ TXDROP_BASE = 0x0480
 ACCEPT_CNT = 0x04F0
 
 INIT_DONE, CMD_BUSY, CMD_VALID, ST_BUSY = 1, 2, 4, 8
-CMD_DONE = 1 << 2
 
 NUM_ETH = 4
 NUM_PORT = 20
@@ -38,7 +40,7 @@ def port_reg(port, offset):
 
 # read-write registers: offset -> (implemented bits, reset value)
 RW_REGS = {
-    IRQ_ENABLE: (CMD_DONE, 0),
+    IRQ_ENABLE: (IRQ_BITS, 0),
     0x0020: (0xFFFFFFFF, 0xC00088B5),
     0x0024: (0xFFFFFFFF, 10000),
     0x0028: (0x0000030F, 0),
@@ -90,8 +92,9 @@ RO_REGS = (
     + [DROP_BASE + 4 * reason for reason in range(1, 14)]
     + [TXDROP_BASE + 4 * egress for egress in range(NUM_PORT)]
     + [ACCEPT_CNT]
+    + [LOG_COUNT, LOG_LOST, LOG_ENTRY0, LOG_ENTRY1, LOG_ENTRY2]
 )
-MAPPED = set(RW_REGS) | set(CMD_REGS) | set(RO_REGS) | {IRQ_STATUS}
+MAPPED = set(RW_REGS) | set(CMD_REGS) | set(RO_REGS) | {IRQ_STATUS, LOG_POP}
 
 
 def crc_hash(key, poly, init):
@@ -416,6 +419,7 @@ async def test_errors(dut):
     await bench.start()
     holes = [0x0018, 0x001C, 0x002C, 0x0030, 0x00FC, 0x012C, 0x013C, 0x0200 - 4, 0x0204, 0x0234]
     holes += [0x0244, 0x0264, 0x0400, 0x0438, 0x047C, 0x04D0, 0x04EC, 0x04F4, 0xFFFC, 0x0001, 0x0102]
+    holes += [0x07FC, 0x080C, 0x0811, 0x081C, 0x0820, 0x08FC, 0x0900]
     holes += [random.randrange(0x10000) for _ in range(150)]
     checked = 0
     for addr in holes:
@@ -685,3 +689,580 @@ async def test_delay_and_rate_outputs(dut):
         assert (int(dut.cfg_rate_mode.value) >> (2 * profile)) & 3 == modes[profile]
         assert (int(dut.cfg_rate_cost.value) >> (32 * profile)) & 0xFFFFFFFF == costs[profile]
         assert (int(dut.cfg_rate_burst.value) >> (32 * profile)) & 0xFFFFFFFF == bursts[profile]
+
+
+# drop log and interrupt
+
+MODELED = (LOG_COUNT, LOG_POP, LOG_ENTRY0, LOG_ENTRY1, LOG_ENTRY2, IRQ_STATUS, IRQ_ENABLE)
+
+
+class LogMonitor:
+    """Feeds the log model with what the unit sees in every cycle, and checks
+    every read of a modelled register and the irq output against it."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.model = LogModel()
+        self.errors = []
+        self.checked_reads = 0
+        self.checked_irq = 0
+        self.pending_read = None
+
+    def error(self, text):
+        if len(self.errors) < 20:
+            self.dut._log.error(text)
+        self.errors.append(text)
+
+    async def run(self):
+        dut = self.dut
+        model = self.model
+        while True:
+            await FallingEdge(dut.clk)
+            if not int(dut.rst_n.value):
+                model.reset()
+                self.pending_read = None
+                continue
+
+            # the access phase of a read answers from the setup phase
+            psel = int(dut.apb_psel.value)
+            penable = int(dut.apb_penable.value)
+            pwrite = int(dut.apb_pwrite.value)
+            paddr = int(dut.apb_paddr.value)
+            if self.pending_read is not None and psel and penable:
+                address, expected = self.pending_read
+                got = int(dut.apb_prdata.value)
+                mask = 0xFFFFFFFF & ~CMD_DONE if address == IRQ_STATUS else 0xFFFFFFFF
+                if (got ^ expected) & mask or int(dut.apb_pslverr.value):
+                    self.error(f"read {address:#06x}: {got:#x}, model {expected:#x}")
+                self.checked_reads += 1
+            self.pending_read = None
+
+            # irq follows status and enable by one cycle; CMD_DONE is not modelled
+            if not model.irq_enable_used & CMD_DONE:
+                if int(dut.irq.value) != int(model.irq):
+                    self.error(f"irq {int(dut.irq.value)}, model {int(model.irq)}")
+                self.checked_irq += 1
+
+            cycle = Cycle()
+            if psel and not penable:
+                if not pwrite and paddr in MODELED:
+                    self.pending_read = (paddr, model.read(paddr))
+                cycle.pop = bool(pwrite) and paddr == LOG_POP
+            if psel and penable and pwrite:
+                cycle.write = (paddr, int(dut.apb_pwdata.value), int(dut.apb_pstrb.value))
+            if int(dut.sta_ev_valid.value) and not int(dut.sta_ev_accept.value):
+                cycle.commit = (int(dut.sta_ev_reason.value), int(dut.sta_ev_source.value),
+                                int(dut.sta_ev_state_idx.value))
+            if int(dut.ing_drop_valid.value):
+                cycle.ingress = (int(dut.ing_drop_reason.value), int(dut.ing_drop_source.value))
+            cycle.egress = int(dut.egr_drop_valid.value)
+            cycle.time_ns = int(dut.time_ns.value)
+            cycle.time_step = bool(int(dut.time_step.value))
+            model.step(cycle)
+
+    def finish(self):
+        assert not self.errors, f"{len(self.errors)} mismatches, first: {self.errors[:5]}"
+
+
+class LogBench(CsrBench):
+    """Register bench with the log monitor and a driver of drops and time."""
+
+    def __init__(self, dut):
+        super().__init__(dut)
+        self.monitor = LogMonitor(dut)
+        self.queue = deque()
+        self.active = False
+        self.cycle_index = 0
+        self.time = random.getrandbits(40)
+        self.time_at = {}
+
+    async def start(self, init=True):
+        await super().start(init)
+        self.launch()
+
+    def launch(self):
+        cocotb.start_soon(self.monitor.run())
+        cocotb.start_soon(self.run_inputs())
+
+    async def run_inputs(self):
+        """time_ns moves on by a few ns a cycle and now and then jumps; queued
+        drops go out one cycle each."""
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            self.cycle_index += 1
+            if random.random() < 0.01:
+                self.time = random.getrandbits(64)
+            self.time = (self.time + random.randint(1, 3)) % (1 << 64)
+            dut.time_ns.value = self.time
+            self.time_at[self.cycle_index] = self.time
+            if self.queue:
+                drops, applied = self.queue.popleft()
+                self.drive(**drops)
+                self.active = True
+                applied.set()
+            elif self.active:
+                self.idle()
+                self.active = False
+
+    def drive(self, commit=None, ingress=None, egress=0, accept=None, time_step=0):
+        dut = self.dut
+        dut.sta_ev_valid.value = int(commit is not None or accept is not None)
+        dut.sta_ev_accept.value = int(commit is None and accept is not None)
+        reason, source, state = commit if commit is not None else (accept or (0, 0, 0))
+        dut.sta_ev_reason.value = reason
+        dut.sta_ev_source.value = source
+        dut.sta_ev_state_idx.value = state
+        dut.ing_drop_valid.value = int(ingress is not None)
+        reason, source = ingress if ingress is not None else (random.randrange(16), random.randrange(32))
+        dut.ing_drop_reason.value = reason
+        dut.ing_drop_source.value = source
+        dut.egr_drop_valid.value = egress
+        dut.time_step.value = time_step
+
+    def idle(self):
+        self.drive()
+
+    async def cycle(self, **drops):
+        """Drops for one cycle; returns at the clock edge that starts that
+        cycle, with the cycle's index, so calls in a row fill cycles in a row."""
+        applied = Event()
+        self.queue.append((drops, applied))
+        await applied.wait()
+        return self.cycle_index
+
+    async def raw_transfer(self, write, addr, data=0, strobe=0xF):
+        """One APB transfer whose setup phase is the cycle after the coming edge."""
+        dut = self.dut
+        await RisingEdge(dut.clk)
+        dut.apb_psel.value = 1
+        dut.apb_penable.value = 0
+        dut.apb_pwrite.value = int(write)
+        dut.apb_paddr.value = addr
+        dut.apb_pwdata.value = data
+        dut.apb_pstrb.value = strobe if write else 0
+        await RisingEdge(dut.clk)
+        dut.apb_penable.value = 1
+        await FallingEdge(dut.clk)
+        value, error = int(dut.apb_prdata.value), int(dut.apb_pslverr.value)
+        await RisingEdge(dut.clk)
+        dut.apb_psel.value = 0
+        dut.apb_penable.value = 0
+        dut.apb_pwrite.value = 0
+        dut.apb_paddr.value = 0
+        return value, error
+
+    async def pop(self):
+        """Pop and read the entry: (valid, reason, source, state index, time)."""
+        await self.write(LOG_POP, random.getrandbits(32), random.getrandbits(4))
+        word0 = await self.read(LOG_ENTRY0)
+        time = await self.read(LOG_ENTRY1) | await self.read(LOG_ENTRY2) << 32
+        return word0 & 1, word0 >> 4 & 0xF, word0 >> 8 & 0x1F, word0 >> 16 & 0x1FFF, time
+
+    async def drain(self, limit=LOG_DEPTH + 1):
+        entries = []
+        for _ in range(limit):
+            entry = await self.pop()
+            if not entry[0]:
+                return entries
+            entries.append(entry[1:])
+        raise AssertionError("the log did not run empty")
+
+
+def random_commit():
+    return random.randrange(1, 14), random.randrange(20), random.randrange(1 << 13)
+
+
+def random_ingress():
+    return random.choice([6, 7, 8, 11, 12]), random.randrange(20)
+
+
+@cocotb.test()
+async def test_log_first_cycle(dut):
+    """Accesses and drops in the first cycle after reset, also after a reset in mid-traffic."""
+    bench = LogBench(dut)
+    dut.rst_n.value = 0
+    for name in ("psel", "penable", "pwrite", "paddr", "pwdata", "pstrb", "pprot"):
+        getattr(dut, f"apb_{name}").value = 0
+    bench.idle()
+    dut.buf_free_count.value = 4096
+    dut.egr_sent_valid.value = 0
+    for name in ("buf", "lkp", "sta", "rel", "egr"):
+        getattr(dut, f"{name}_init_done").value = 1
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    bench.launch()
+    cocotb.start_soon(bench.table.run())
+    cocotb.start_soon(bench.state.run())
+    await ClockCycles(dut.clk, 3)
+
+    for round_index in range(2):
+        if round_index == 1:
+            # reset with entries held, drops queued and a pop in its setup phase
+            for _ in range(30):
+                await bench.cycle(commit=random_commit(), ingress=random_ingress(), egress=random.getrandbits(20))
+            assert bench.monitor.model.ring, "no entries before the reset"
+            dut.apb_psel.value = 1
+            dut.apb_pwrite.value = 1
+            dut.apb_paddr.value = LOG_POP
+            await RisingEdge(dut.clk)
+            dut.rst_n.value = 0
+            dut.apb_psel.value = 0
+            dut.apb_pwrite.value = 0
+            await ClockCycles(dut.clk, 3)
+
+        # release with a read of LOG_COUNT and a drop from every source in the first cycle
+        dut.rst_n.value = 1
+        dut.apb_psel.value = 1
+        dut.apb_penable.value = 0
+        dut.apb_pwrite.value = 0
+        dut.apb_paddr.value = LOG_COUNT
+        bench.drive(commit=(1, 3, 77), ingress=(8, 17), egress=1 << 19)
+        await RisingEdge(dut.clk)
+        bench.idle()
+        dut.apb_penable.value = 1
+        await FallingEdge(dut.clk)
+        assert int(dut.apb_prdata.value) == 0 and int(dut.apb_pslverr.value) == 0, "LOG_COUNT in the first cycle"
+        await RisingEdge(dut.clk)
+        dut.apb_psel.value = 0
+        dut.apb_penable.value = 0
+        if round_index == 0:
+            bench.apb = ApbMaster(Apb4Bus.from_prefix(dut, "apb"), dut.clk)
+            bench.apb.return_int = True
+            bench.apb.log.setLevel("WARNING")
+
+        # the three drops come out in service order
+        await bench.expect(LOG_LOST, 0, "LOG_LOST after reset")
+        entries = []
+        for _ in range(10):
+            entry = await bench.pop()
+            if entry[0]:
+                entries.append(entry[1:4])
+            if len(entries) == 3:
+                break
+        assert entries == [(1, 3, 77), (8, 17, 0), (13, 19, 0)], f"entries after reset: {entries}"
+        await bench.expect(IRQ_STATUS, DROP_LOGGED, "IRQ_STATUS after the first drops")
+        await bench.expect(LOG_COUNT, 0)
+        assert int(dut.irq.value) == 0
+
+    # a pop in the first cycle, then an enable write
+    await ClockCycles(dut.clk, 2)
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 2)
+    dut.rst_n.value = 1
+    dut.apb_psel.value = 1
+    dut.apb_pwrite.value = 1
+    dut.apb_paddr.value = LOG_POP
+    dut.apb_pwdata.value = 0xFFFFFFFF
+    dut.apb_pstrb.value = 0xF
+    await RisingEdge(dut.clk)
+    dut.apb_penable.value = 1
+    await FallingEdge(dut.clk)
+    assert int(dut.apb_pslverr.value) == 0
+    await RisingEdge(dut.clk)
+    dut.apb_psel.value = 0
+    dut.apb_penable.value = 0
+    dut.apb_pwrite.value = 0
+    value, error = await bench.raw_transfer(False, LOG_ENTRY0)
+    assert (value, error) == (0, 0), "entry after a pop of the empty log"
+    await bench.raw_transfer(True, IRQ_ENABLE, 0xF)
+    await bench.expect(IRQ_ENABLE, 0xF)
+    await ClockCycles(dut.clk, 4)
+    assert bench.monitor.checked_reads > 10
+    bench.monitor.finish()
+
+
+@cocotb.test()
+async def test_log_wrap(dut):
+    """More than 256 drops without pops: the newest 256 stay, oldest first, with their write times."""
+    bench = LogBench(dut)
+    await bench.start()
+    sent = []
+    for index in range(600):
+        drop = (random.randrange(1, 13), random.randrange(20), random.randrange(1 << 13))
+        sent.append((drop, await bench.cycle(commit=drop)))
+        if index % 7 == 0:
+            await bench.cycle()
+    await ClockCycles(dut.clk, 10)
+    await bench.expect(LOG_COUNT, 256, "LOG_COUNT of a full log")
+    await bench.expect(IRQ_STATUS, DROP_LOGGED | LOG_OVERFLOW)
+    await bench.expect(LOG_LOST, 0, "nothing lost: one drop a cycle fits")
+    entries = await bench.drain()
+    assert len(entries) == 256
+    for (reason, source, state, time), (drop, index) in zip(entries, sent[-256:]):
+        assert (reason, source, state) == drop
+        # a lone commit drop is written three cycles after it is reported
+        assert time == bench.time_at[index + 3], f"time {time:#x}, expected {bench.time_at[index + 3]:#x}"
+    assert bench.monitor.model.overwritten == 600 - 256
+    bench.monitor.finish()
+
+
+async def random_software(bench, stop, pops=0.5):
+    """Pops, reads and interrupt register writes in random order."""
+    while not stop():
+        choice = random.random()
+        if choice < pops:
+            await bench.pop()
+        elif choice < pops + 0.15:
+            await bench.read(random.choice([LOG_COUNT, IRQ_STATUS, IRQ_ENABLE, LOG_POP]))
+        elif choice < pops + 0.25:
+            await bench.write(IRQ_STATUS, random.getrandbits(4), random.getrandbits(4))
+        elif choice < pops + 0.3:
+            await bench.write(IRQ_ENABLE, random.getrandbits(32), random.getrandbits(4))
+        else:
+            await ClockCycles(bench.dut.clk, random.randint(1, 20))
+
+
+@cocotb.test()
+async def test_log_bursts(dut):
+    """Bursts from every source at once, 20 egress drops in one cycle, with software popping meanwhile."""
+    bench = LogBench(dut)
+    await bench.start()
+    done = False
+    software = cocotb.start_soon(random_software(bench, lambda: done))
+    for phase in range(6):
+        # phases alternate between heavy bursts and light traffic
+        heavy = phase % 2 == 0
+        for _ in range(1500):
+            if heavy and random.random() < 0.15:
+                drops = dict(commit=random_commit(), ingress=random_ingress(), egress=(1 << 20) - 1)
+            else:
+                drops = {}
+                rate = 0.4 if heavy else 0.05
+                if random.random() < rate:
+                    drops["commit"] = random_commit()
+                elif random.random() < 0.3:
+                    drops["accept"] = random_commit()
+                if random.random() < rate:
+                    drops["ingress"] = random_ingress()
+                if random.random() < rate:
+                    drops["egress"] = random.getrandbits(20) & random.getrandbits(20)
+            drops["time_step"] = int(random.random() < 0.005)
+            await bench.cycle(**drops)
+    done = True
+    await software
+    await ClockCycles(dut.clk, 20)
+
+    model = bench.monitor.model
+    await bench.drain()
+    assert model.queued() == 0
+    await bench.expect(LOG_LOST, model.lost, "LOG_LOST")
+    for reason in range(1, 14):
+        await bench.expect(DROP_BASE + 4 * reason, model.drop_count[reason], f"DROP_CNT {reason}")
+    assert model.offered == model.written + model.lost, "every drop is written or lost"
+    assert model.lost > 100 and model.overwritten > 0, (model.lost, model.overwritten)
+    assert min(model.taken_from) > 500, f"entries taken per queue: {model.taken_from}"
+    events = model.events
+    dut._log.info(f"written {model.written}, lost {model.lost}, overwritten {model.overwritten}, {events}")
+    assert events["pop with write"] > 0 and events["pop of empty log"] > 0
+    assert bench.monitor.checked_reads > 1000
+    bench.monitor.finish()
+
+
+@cocotb.test()
+async def test_log_lost(dut):
+    """Full queues lose drops: LOG_LOST counts them, DROP_CNT still has them, LOG_LOST wraps."""
+    bench = LogBench(dut)
+    await bench.start()
+    model = bench.monitor.model
+
+    # three cycles of 20 egress drops fit, three per port, and leave port by port
+    for _ in range(3):
+        await bench.cycle(egress=(1 << 20) - 1)
+    await ClockCycles(dut.clk, 70)
+    entries = await bench.drain()
+    assert [entry[1] for entry in entries] == list(range(20)) * 3, [entry[1] for entry in entries]
+    assert all(entry[0] == 13 and entry[2] == 0 for entry in entries)
+    await bench.expect(LOG_LOST, 0, "LOG_LOST after three egress bursts")
+    await bench.expect(IRQ_STATUS, DROP_LOGGED, "IRQ_STATUS without a loss")
+    await bench.write(IRQ_STATUS, 0xF)
+
+    # a fourth burst finds ports 2 to 19 full: the log has taken only ports 0 and 1
+    for _ in range(4):
+        await bench.cycle(egress=(1 << 20) - 1)
+    await ClockCycles(dut.clk, 80)
+    await bench.expect(LOG_LOST, 18, "LOG_LOST after four egress bursts")
+    await bench.expect(DROP_BASE + 4 * 13, 140, "DROP_CNT egress full counts lost drops too")
+    await bench.expect(IRQ_STATUS, DROP_LOGGED | LOG_OVERFLOW)
+    await bench.write(IRQ_STATUS, 0xF)
+    entries = await bench.drain()
+    assert len(entries) == 62
+
+    # every source at once, every cycle: three queues share the log
+    for _ in range(40):
+        await bench.cycle(commit=random_commit(), ingress=random_ingress(), egress=1 << 5)
+    await ClockCycles(dut.clk, 40)
+    await bench.expect(LOG_LOST, model.lost, "LOG_LOST after a flood of every source")
+    assert model.lost - 18 > 40
+    await bench.drain()
+    assert model.offered == model.written + model.lost
+
+    # wrap at 2^32, from a quiet unit
+    await ClockCycles(dut.clk, 10)
+    dut.u_log.lost_count_q.value = 0xFFFFFFF0
+    await RisingEdge(dut.clk)
+    lost_before = model.lost
+    for _ in range(6):
+        await bench.cycle(egress=(1 << 20) - 1)
+    await ClockCycles(dut.clk, 150)
+    lost = model.lost - lost_before
+    assert lost > 16
+    await bench.expect(LOG_LOST, (0xFFFFFFF0 + lost) & 0xFFFFFFFF, "LOG_LOST after wrapping")
+    await bench.drain()
+    bench.monitor.finish()
+
+
+async def raise_event(bench, bit):
+    """One event of an interrupt status bit."""
+    if bit == DROP_LOGGED:
+        await bench.cycle(commit=random_commit())
+    elif bit == LOG_OVERFLOW:
+        # four bursts of 20 egress drops overflow the egress queue
+        for _ in range(4):
+            await bench.cycle(egress=(1 << 20) - 1)
+        await ClockCycles(bench.dut.clk, 80)
+    elif bit == TIME_STEP:
+        await bench.cycle(time_step=1)
+    else:
+        await bench.write(TBL_CMD, 0x2)
+        await bench.wait_status_clear(CMD_BUSY)
+    # a drop is written three cycles after it is reported, irq follows two cycles later
+    await ClockCycles(bench.dut.clk, 6)
+
+
+@cocotb.test()
+async def test_irq_bits(dut):
+    """Each status bit: set by its event, masked by IRQ_ENABLE, cleared by writing one."""
+    bench = LogBench(dut)
+    await bench.start()
+    bench.table.delay = (3, 3)
+    bench.table.ready_low = 0.0
+    for bit in (DROP_LOGGED, LOG_OVERFLOW, CMD_DONE, TIME_STEP):
+        await bench.write(IRQ_ENABLE, 0xF & ~bit)
+        await bench.drain()
+        await bench.write(IRQ_STATUS, 0xF)
+        await bench.expect(IRQ_STATUS, 0)
+        await raise_event(bench, bit)
+        status = await bench.read(IRQ_STATUS)
+        expected = bit | (DROP_LOGGED if bit == LOG_OVERFLOW else 0)
+        assert status == expected, f"bit {bit:#x}: IRQ_STATUS {status:#x}, expected {expected:#x}"
+
+        # only this bit set, and disabled: no interrupt; the others enabled do not matter
+        await bench.write(IRQ_STATUS, DROP_LOGGED if bit == LOG_OVERFLOW else 0)
+        await bench.expect(IRQ_STATUS, bit)
+        await ClockCycles(dut.clk, 3)
+        assert int(dut.irq.value) == 0, f"bit {bit:#x}: irq while disabled"
+
+        # enable: irq rises the cycle after the write lands
+        await bench.write(IRQ_ENABLE, bit)
+        await ClockCycles(dut.clk, 3)
+        assert int(dut.irq.value) == 1, f"bit {bit:#x}: no irq when enabled"
+
+        # writing zero, or a strobe without byte 0, does not clear
+        await bench.write(IRQ_STATUS, 0)
+        await bench.write(IRQ_STATUS, bit, strobe=0xE)
+        await bench.expect(IRQ_STATUS, bit)
+        assert int(dut.irq.value) == 1
+
+        # writing one clears, and irq falls
+        await bench.write(IRQ_STATUS, bit)
+        await bench.expect(IRQ_STATUS, 0)
+        await ClockCycles(dut.clk, 3)
+        assert int(dut.irq.value) == 0, f"bit {bit:#x}: irq after clearing"
+
+        # a new event raises it again
+        await raise_event(bench, bit)
+        assert int(dut.irq.value) == 1, f"bit {bit:#x}: no irq after a new event"
+        await bench.write(IRQ_ENABLE, 0)
+        await ClockCycles(dut.clk, 3)
+        assert int(dut.irq.value) == 0
+        await bench.drain()
+
+    # an event in the access phase of the clearing write keeps its bit
+    await bench.write(IRQ_STATUS, 0xF)
+    await bench.cycle(time_step=1)
+    await ClockCycles(dut.clk, 3)
+    await bench.expect(IRQ_STATUS, TIME_STEP)
+    await FallingEdge(dut.clk)
+    transfer = cocotb.start_soon(bench.raw_transfer(True, IRQ_STATUS, TIME_STEP))
+    await FallingEdge(dut.clk)
+    await bench.cycle(time_step=1)
+    await transfer
+    await bench.expect(IRQ_STATUS, TIME_STEP, "TIME_STEP set in the cycle of its clearing write")
+    # in the setup phase it comes before the clear
+    await FallingEdge(dut.clk)
+    transfer = cocotb.start_soon(bench.raw_transfer(True, IRQ_STATUS, TIME_STEP))
+    await bench.cycle(time_step=1)
+    await transfer
+    await bench.expect(IRQ_STATUS, 0, "TIME_STEP set in the setup phase of its clearing write")
+    assert bench.monitor.model.events["event during clear"] >= 1
+    assert bench.monitor.checked_irq > 100
+    bench.monitor.finish()
+
+
+@cocotb.test()
+async def test_log_pop_race(dut):
+    """A pop in the cycle an entry is written: of an empty, a one-entry and a full log."""
+    bench = LogBench(dut)
+    await bench.start()
+    model = bench.monitor.model
+
+    async def pop_at(offset, drop):
+        """Report a drop, and pop with the setup phase offset cycles later."""
+        await FallingEdge(dut.clk)
+        await bench.cycle(commit=drop)
+        await ClockCycles(dut.clk, offset - 1)
+        _, error = await bench.raw_transfer(True, LOG_POP, random.getrandbits(32))
+        assert not error
+        await ClockCycles(dut.clk, 4)
+        word0 = await bench.read(LOG_ENTRY0)
+        return (word0 & 1, word0 >> 4 & 0xF, word0 >> 8 & 0x1F, word0 >> 16 & 0x1FFF)
+
+    # empty log: the write three cycles after the drop lands after the pop
+    for offset, valid in ((2, 0), (3, 0), (4, 1)):
+        drop = random_commit()
+        entry = await pop_at(offset, drop)
+        assert entry[0] == valid, f"pop {offset} cycles after the drop of an empty log: {entry}"
+        if valid:
+            assert entry[1:] == drop
+            await bench.expect(LOG_COUNT, 0)
+        else:
+            await bench.expect(LOG_COUNT, 1, f"pop {offset} cycles after the drop left the entry")
+            assert (await bench.pop())[1:4] == drop
+        await bench.write(IRQ_STATUS, 0xF)
+
+    # one entry held: the pop takes it, the new one stays
+    for offset in (2, 3, 4):
+        old = random_commit()
+        await bench.cycle(commit=old)
+        await ClockCycles(dut.clk, 5)
+        drop = random_commit()
+        entry = await pop_at(offset, drop)
+        assert entry == (1,) + old, f"pop with one entry held, offset {offset}: {entry}"
+        await bench.expect(LOG_COUNT, 1)
+        assert (await bench.pop())[1:4] == drop
+
+    # full log: a pop up to the write cycle frees the slot, one cycle later it is too late
+    for offset, overwrite in ((2, False), (3, False), (4, True)):
+        await bench.write(IRQ_STATUS, 0xF)
+        filled = [random_commit() for _ in range(LOG_DEPTH)]
+        for drop in filled:
+            await bench.cycle(commit=drop)
+        await ClockCycles(dut.clk, 6)
+        await bench.expect(LOG_COUNT, LOG_DEPTH)
+        await bench.expect(IRQ_STATUS, DROP_LOGGED, "a log filled to 256 has not overflowed")
+        drop = random_commit()
+        entry = await pop_at(offset, drop)
+        await bench.expect(LOG_COUNT, LOG_DEPTH - 1 if overwrite else LOG_DEPTH)
+        status = await bench.read(IRQ_STATUS)
+        if overwrite:
+            assert status & LOG_OVERFLOW, f"offset {offset}: no overflow"
+            expected, rest = filled[1], filled[2:]
+        else:
+            assert not status & LOG_OVERFLOW, f"offset {offset}: overflow although the pop freed a slot"
+            expected, rest = filled[0], filled[1:]
+        assert entry == (1,) + expected, f"full log, offset {offset}: popped {entry}"
+        entries = await bench.drain()
+        assert [tuple(item[:3]) for item in entries] == rest + [drop], f"full log, offset {offset}: order"
+    events = model.events
+    assert events["pop of full log with write"] >= 1 and events["pop of empty log with write"] >= 1, events
+    bench.monitor.finish()

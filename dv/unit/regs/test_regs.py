@@ -194,3 +194,46 @@ def test_map_has_no_overlap(includes):
     assert not shared, f"registers share an address: {shared}"
     unaligned = [hex(address) for address in addresses if address % 4]
     assert not unaligned, f"unaligned registers: {unaligned}"
+
+
+def test_log_registers(includes):
+    regs, defs = includes
+    log_regs = {name: value for name, value in regs.items() if name.startswith("REG_LOG_")}
+    assert len(log_regs) == 6, sorted(log_regs)
+    outside = {name: hex(value) for name, value in log_regs.items() if not 0x0800 <= value <= 0x08FF}
+    assert not outside, f"drop log registers outside 0x0800 to 0x08FF: {outside}"
+    intruders = [
+        name for name, value in regs.items()
+        if name.startswith("REG_") and name not in log_regs and 0x0800 <= value <= 0x08FF
+    ]
+    assert not intruders, f"other registers in the drop log block: {intruders}"
+    assert len(set(log_regs.values())) == len(log_regs)
+    assert all(value % 4 == 0 for value in log_regs.values())
+    assert regs["REG_LOG_ENTRY1"] == regs["REG_LOG_ENTRY0"] + 4
+    assert regs["REG_LOG_ENTRY2"] == regs["REG_LOG_ENTRY1"] + 4
+
+    # entry fields of LOG_ENTRY0 are disjoint and fit in 32 bits
+    fields = {
+        "VALID": (regs["LOG_ENTRY_VALID_BIT"], 1),
+        "REASON": (regs["LOG_ENTRY_REASON_LSB"], defs["REASON_W"]),
+        "SOURCE": (regs["LOG_ENTRY_SOURCE_LSB"], defs["PORT_W"]),
+        "STATE_IDX": (regs["LOG_ENTRY_STATE_IDX_LSB"], defs["STATE_IDX_W"]),
+    }
+    used = 0
+    for name, (lsb, width) in fields.items():
+        mask = ((1 << width) - 1) << lsb
+        assert mask < 1 << 32, f"LOG_ENTRY0.{name} past bit 31"
+        assert not used & mask, f"LOG_ENTRY0.{name} overlaps another field"
+        used |= mask
+    assert defs["NUM_STATE"] <= 1 << defs["STATE_IDX_W"]
+
+    # the ring is addressed by a pointer, and LOG_COUNT holds 0 to the depth
+    depth = regs["LOG_DEPTH"]
+    assert depth & (depth - 1) == 0 and depth == 256
+
+
+def test_irq_bits(includes):
+    regs, _ = includes
+    bits = {name: value for name, value in regs.items() if name.startswith("IRQ_") and name.endswith("_BIT")}
+    assert sorted(bits) == ["IRQ_CMD_DONE_BIT", "IRQ_DROP_LOGGED_BIT", "IRQ_LOG_OVERFLOW_BIT", "IRQ_TIME_STEP_BIT"]
+    assert sorted(bits.values()) == [0, 1, 2, 3], bits
