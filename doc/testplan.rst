@@ -1,0 +1,284 @@
+Top-level test plan
+===================
+
+The top-level tests drive ``cvy_top`` through its own ports only and compare
+everything it sends, and every counter, with a transaction-level reference
+model. The model follows the Cavy-GW interface specification and never the
+RTL. Expected tunnel frames are checked against an independent dissector
+built on scapy, and the row hashes against an independent CRC.
+
+Testbench
+---------
+
+The harness ``tb_top`` instantiates ``cvy_top`` and drives ``time_ns`` and
+``time_frac`` from a free-running time base that adds 1 2/3 ns every cycle.
+The clock is 600 MHz (period 1.667 ns). Everything else comes from the
+Python environment in ``dv/top``.
+
+.. list-table:: Environment
+   :header-rows: 1
+
+   * - part
+     - drives or watches
+     - behaviour
+   * - AXI stream sources
+     - ``ethp_rx_*``
+     - one beat every three cycles at most, as a MAC delivers them, with a
+       gap after each frame chosen by the test
+   * - AXI stream sinks
+     - ``ethp_tx_*``
+     - always ready, or ready by a random or bursty pattern
+   * - CAN receive driver
+     - ``can_rx_*``
+     - one queue per bus, the header held for the whole frame, the beat held
+       until ``can_rx_ready`` takes it
+   * - CAN transmit sink
+     - ``can_tx_*``
+     - per-bus ready pattern, header, beat count, DLC and zero fill checks
+   * - APB master
+     - ``apb_*``
+     - every access compared with the model, ``pslverr`` included
+
+Each transmit monitor checks the stream rules on its own: ``tkeep``
+contiguous from byte 0, no frame below 60 bytes, ``tuser`` low on every frame
+but the closing beat, and exactly one closing beat after each reset before
+the first frame. The closing beat may complete a frame that the reset cut,
+and must be a single beat otherwise.
+
+Every test starts with a reset, waits for ``STATUS.INIT_DONE`` and then sends
+one sacrificial frame on every Ethernet port and every CAN bus. These frames
+are discarded by the block, and the test checks that none of them was
+counted or forwarded.
+
+During every reset the transmit sinks take nothing, as MACs and CAN
+controllers held in the same reset, and every ``tready``, ``can_rx_ready``,
+``tvalid`` and ``can_tx_valid`` must be low in every cycle. The one exception
+is the first cycle of the power-on reset: ``rst_n`` falls 1 ps after time
+zero, and an asynchronous reset behind a synchronizer that starts asserted
+sees no edge in simulation, so a random start state stays visible until the
+first clock edge.
+
+Reference model
+---------------
+
+The model in ``dv/model`` keeps the register file, the three lookup tables,
+the route state and the counters. For each received frame it forms the key
+or keys, looks them up with the specified priority, and gives every frame or
+PDU one outcome with its deliveries per egress: the rewritten Ethernet frame,
+the CAN frame, or the PDU that a tunnel frame of that port must carry.
+
+Commit checks are applied in this order: the ingress reason (RX error,
+length, tunnel format), the route (no hit or an empty destination set), the
+route generation, the MAC and the rate. Rate profiles are modelled as off,
+which is their reset state, and the model stops with an error if a test
+turns one on. A PDU whose action has a security profile other than zero is
+dropped as MAC. Every route the tests install is immediate (``DELAYED``
+clear), so no test depends on release timing.
+
+The scoreboard accepts every legal outcome where the specification leaves
+a choice:
+
+- per destination, the frames sent equal the expected multiset,
+- Ethernet frames of one class and one source leave in arrival order,
+- PDUs of one source appear in order across the tunnel frames of a port,
+- CAN frames of equal priority from one source leave in arrival order,
+- each tunnel frame is dissected by scapy, rebuilt from the port's template
+  and its PDUs, and compared byte for byte,
+- a tunnel frame holds at most 32 PDUs and 1,500 bytes of Ethernet payload,
+  and exactly one PDU when packing is off,
+- where a test sends a burst well inside the flush time, a frame was closed
+  only because the next PDU did not fit.
+
+A frame or PDU expected at an egress but never sent there counts as a
+transmit drop of that egress. ``TXDROP_CNT`` must equal that count per
+egress, and tests that keep the load below the egress rate require it to be
+zero. ``DROP_CNT`` and ``ACCEPT_CNT`` must equal the model's counts. After
+every traffic phase the test waits until ``FREE_CELLS`` is 4,096 and the
+transmit ports have been quiet for 1 us.
+
+Every port not held back in a phase is also checked for pacing: a frame
+starts no earlier than ``(L + 24) * 8 / PORT_SPEED`` ns after the start of
+the previous one, within two cycles.
+
+Readings of the specification
+-----------------------------
+
+Where the specification leaves a point open, the model takes the reading
+below, and the tests avoid the combinations marked as avoided.
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - reading
+   * - tunnel format drops
+     - a frame that fails the check counts one drop for each PDU up to and
+       including the one that failed, one drop for a count of 0 or above 32,
+       and one for every declared PDU when only the IPv4 checksum is wrong
+   * - busy bits
+     - ``CMD_BUSY`` and ``ST_BUSY`` show a running command only, so a
+       command written in the first cycle after ``INIT_DONE`` is accepted
+   * - discarded first frame
+     - not counted in any counter
+   * - transmit drops
+     - each is also counted in ``DROP_CNT[13]``, so that counter equals the
+       sum of ``TXDROP_CNT``
+   * - reserved register bits
+     - read as zero; ``PORT_SPEED`` reads back the value written
+   * - unmapped addresses
+     - every address not in the register table, including ``0x0400``
+       (reason 0), ``0x0438`` and unaligned addresses
+   * - read command
+     - only the registers the target has are compared afterwards: key and
+       action for an exact slot, key, mask and action for a ternary entry,
+       action for a default
+   * - route state after reset
+     - generation, freshness and rate time are zero
+   * - standard identifiers
+     - ``can_tx_id`` bits 28:11 are ignored when IDE is low; the tests
+       drive them as zero and never rewrite to a standard identifier above
+       0x7FF
+   * - frame end for tunnels
+     - the Ethernet frame's end; the IPv4 total length and the UDP length of
+       a received tunnel frame are not used
+   * - checks at one frame (avoided)
+     - ``tuser`` together with a bad length, a tunnel frame with a bad
+       length, a VLAN insert on a frame of more than 1,532 bytes, a
+       security profile on an Ethernet route, and reserved bits in a PDU
+       header are never sent
+
+Tests
+-----
+
+Each module runs as its own simulation, on the seed given by ``SEED``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+     - specification sections
+   * - ``test_regs.test_register_access``
+     - ID, VERSION and every reset value; a write and two reads in the
+       first cycles after reset; commands refused before ``INIT_DONE`` and
+       a command accepted right after it; read-write registers with random
+       strobes; read-only registers ignore writes; ``pslverr`` and zero data
+       on unmapped addresses; ``TBL_HASH`` for random keys; write, read and
+       invalidate on every table target with ``CMD_VALID``; ``CMD_DONE``,
+       ``irq`` and W1C; state init and read; a command right behind another
+     - Registers, Table commands, State commands, Reset and initialization
+   * - ``test_regs.test_reset_values_after_reset``
+     - a second reset restores every register, clears the tables and the
+       route state
+     - Registers, Reset and initialization
+   * - ``test_routing.test_random_routing``
+     - random exact (placed over the four slots by cuckoo moves), ternary and
+       default routes; random Ethernet frames with 0 to 2 tags, IPv4 UDP
+       frames, short, long and errored frames and CAN frames on every port at
+       once; multicast, VLAN and identifier rewrites, tunnel packing on random
+       ports; no transmit drop
+     - Keys, Lookup, Actions, Forwarding, Egress, Outcomes and drop reasons
+   * - ``test_routing.test_ethertype_not_tunnel``
+     - a frame with the tunnel EtherType is a plain frame while the
+       encapsulation is off and a tunnel frame once it is on
+     - Tunnel frames
+   * - ``test_tunnel.test_tunnels``
+     - tunnel frames in both encapsulations with tags, IPv4 options and pad;
+       every format fault (count 0, count above 32, invalid length, bus above
+       15, truncated header, truncated data, bad IPv4 checksum); packing of a
+       burst with the early-close check; the flush timeout from the first
+       PDU; the close at a time step; every tunnel frame the block sent fed
+       back into its own ingress and accepted again
+     - Tunnel frames, Tunnel packing, Keys
+   * - ``test_tunnel.test_packing_off``
+     - one PDU per frame in both encapsulations, with and without the
+       template tag
+     - Tunnel packing
+   * - ``test_mcast_full.test_multicast_into_full_queue``
+     - multicast to a held port and a free port, and to a held bus and a free
+       bus: the free egresses get every frame, the held ones at least a
+       queue's worth and the rest counted as transmit drops, ``FREE_CELLS``
+       back to 4,096
+     - Egress, Outcomes and drop reasons
+   * - ``test_route_move.test_route_moves_under_traffic``
+     - exact entries moved between their slots while their frames flow, with
+       defaults that would send a missed frame elsewhere: no frame lost,
+       duplicated or misrouted
+     - Exact table, Table commands
+   * - ``test_reset.test_reset_in_traffic``
+     - reset asserted twice with frames in flight on every port kind and
+       random transmit backpressure: ready and valid outputs low during
+       reset, reset values, one closing beat per transmit port, the first
+       received frame discarded, traffic correct afterwards
+     - Reset and initialization
+   * - ``test_backpressure.test_backpressure``
+     - random and bursty ready on every transmit port under load, port speeds
+       including 0 and values above 10; transmit drops only where counted
+     - Egress, Outcomes and drop reasons
+   * - ``test_backpressure.test_slow_port``
+     - frame spacing on a 1 Gb/s port
+     - Ethernet transmit queues
+   * - ``test_start_random_init.test_from_any_initial_state``
+     - reset values, initialization and forwarding when every register and
+       memory of ``cvy_top`` starts from a random value
+     - Reset and initialization
+
+``test_start_random_init`` always starts from a random state; the other
+modules do so when the run sets ``RANDOM_INIT=1``.
+
+Model self-tests
+----------------
+
+``dv/model/test_*.py`` run under pytest:
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - checks
+   * - ``test_hash.py``
+     - the shift-register CRC against the catalogue check values of
+       CRC-16/IBM-3740 and CRC-16/UMTS, and ``h0`` and ``h1`` against
+       polynomial long division over GF(2)
+   * - ``test_dlc.py``
+     - the DLC table, the smallest code for a length, beat counts and the
+       arbitration priority value
+   * - ``test_tunnel_format.py``
+     - model-built tunnel frames dissected by scapy and scapy-built frames
+       parsed by the model, in both encapsulations; every format fault and
+       its drop count; IPv4 UDP detection
+   * - ``test_model.py``
+     - lookup priority, the action layout, the register file, generations,
+       forwarding, VLAN operations against scapy, cuckoo placement, and the
+       scoreboard rejecting early closes, lost order, repeats and a wrong
+       template
+
+Cover points
+------------
+
+Each test logs its cover counts at the end as ``cover <name>: <count>``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - where
+   * - every outcome per kind (accepted, no route, MAC, RX error, length,
+       tunnel format)
+     - all traffic tests
+   * - Ethernet and PDU multicast, PDU to an Ethernet port
+     - all traffic tests
+   * - each tunnel fault and each format failure kind
+     - ``test_tunnels``
+   * - packed frames in a burst, loop-back frames and PDUs
+     - ``test_tunnels``
+   * - exact entry moved, moves under traffic
+     - ``test_routing``, ``test_route_moves_under_traffic``
+   * - command accepted right after ``INIT_DONE``, command refused while busy
+     - ``test_register_access``
+   * - transmit frames cut by reset
+     - ``test_reset_in_traffic``
+   * - transmit drops per egress kind, held egress drops
+     - ``test_backpressure``, ``test_multicast_into_full_queue``
+   * - paced frames checked
+     - all traffic tests

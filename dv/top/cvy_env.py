@@ -1,0 +1,761 @@
+import logging
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.handle import Immediate
+from cocotb.triggers import (ClockCycles, Event, FallingEdge, RisingEdge, SimTimeoutError, Timer,
+                             with_timeout)
+from cocotb.utils import get_sim_time, get_time_from_sim_steps
+from cocotbext.apb import ApbBus, ApbMaster
+from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
+
+import model_path  # noqa: F401
+from cvy_check import Scoreboard
+from cvy_frames import CanFrame, CanOut, can_beats, dlc_to_length, length_to_dlc
+from cvy_model import (NUM_REASON, REG_ACCEPT_CNT, REG_FREE_CELLS, REG_PORT_SPEED, REG_ST_CMD,
+                       REG_ST_GEN, REG_STATUS, REG_TBL_ACT0, REG_TBL_CMD, REG_TBL_KEY0,
+                       REG_TBL_KEY1, REG_TBL_MASK0, REG_TBL_MASK1, RSN_EGR_FULL, ST_OP_INIT,
+                       ST_OP_READ, STATUS_CMD_BUSY, STATUS_INIT_DONE, STATUS_ST_BUSY,
+                       TBL_OP_INVALIDATE, TBL_OP_WRITE, CvyModel, drop_cnt_reg, port_reg, st_cmd,
+                       tbl_cmd, txdrop_cnt_reg)
+from cvy_tables import NUM_CAN, NUM_PORT, PORT_ETH0
+
+CLOCK_PS = 1667
+REASON_NAMES = ("accepted", "no route", "rate", "MAC", "freshness", "route replaced", "RX error",
+                "tunnel format", "length", "secured PDU too short", "invalid key", "buffer full",
+                "reorder queue full", "egress full")
+NUM_ETH = 4
+
+
+def as_int(handle):
+    value = handle.value
+    return int(value) if value.is_resolvable else 0
+
+
+def sim_ns():
+    return get_sim_time("ns")
+
+
+def get_sim_time_ns(steps):
+    return get_time_from_sim_steps(steps, "ns")
+
+
+def bits_of(mask):
+    bus = 0
+    while mask:
+        if mask & 1:
+            yield bus
+        mask >>= 1
+        bus += 1
+
+
+def not_ready(pattern):
+    for ready in pattern:
+        yield not ready
+
+
+class CanRxDriver:
+    """Drives the 16 CAN receive ports from per-bus queues. A bus holds its
+    beat until can_rx_ready takes it, then waits its gap before the next
+    frame."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.queues = [deque() for _ in range(NUM_CAN)]
+        self.active = [None] * NUM_CAN
+        self.hold_until = [0] * NUM_CAN
+        self.wake = Event()
+        self.idle_event = Event()
+        self.idle_event.set()
+        self.words = [0] * NUM_CAN
+        self.header = [(0, 0, 0, 0, 0, 0, 0)] * NUM_CAN
+        self.valid = 0
+        self.last = 0
+        self._drive_all()
+        self.task = cocotb.start_soon(self._run())
+
+    def send(self, bus, frame, gap=0):
+        self.queues[bus].append((frame, gap))
+        self.idle_event.clear()
+        self.wake.set()
+
+    def idle(self):
+        return not any(self.queues) and not any(self.active)
+
+    def clear(self):
+        for queue in self.queues:
+            queue.clear()
+        self.active = [None] * NUM_CAN
+        self.valid = 0
+        self.last = 0
+        self._drive_all()
+        self.idle_event.set()
+
+    def _drive_all(self):
+        dut = self.dut
+        dut.can_rx_valid.value = self.valid
+        dut.can_rx_last.value = self.last
+        dut.can_rx_data.value = sum(word << 64 * bus for bus, word in enumerate(self.words))
+        ident = ide = fdf = brs = esi = dlc = stamp = 0
+        for bus, (h_id, h_ide, h_fdf, h_brs, h_esi, h_dlc, h_stamp) in enumerate(self.header):
+            ident |= h_id << 29 * bus
+            ide |= h_ide << bus
+            fdf |= h_fdf << bus
+            brs |= h_brs << bus
+            esi |= h_esi << bus
+            dlc |= h_dlc << 4 * bus
+            stamp |= h_stamp << 64 * bus
+        dut.can_rx_id.value = ident
+        dut.can_rx_ide.value = ide
+        dut.can_rx_fdf.value = fdf
+        dut.can_rx_brs.value = brs
+        dut.can_rx_esi.value = esi
+        dut.can_rx_dlc.value = dlc
+        dut.can_rx_stamp.value = stamp
+
+    async def _run(self):
+        clock = RisingEdge(self.dut.clk)
+        cycle = 0
+        while True:
+            if self.idle():
+                self.idle_event.set()
+                self.wake.clear()
+                await self.wake.wait()
+            await clock
+            cycle += 1
+            done = as_int(self.dut.can_rx_ready) & self.valid if self.valid else 0
+            header_changed = False
+            for bus in bits_of(done):
+                state = self.active[bus]
+                if state[2] == 0:
+                    state[0].start_ns = sim_ns()
+                state[2] += 1
+                if state[2] == len(state[1]):
+                    self.active[bus] = None
+                    self.valid &= ~(1 << bus)
+                    self.last &= ~(1 << bus)
+                    self.hold_until[bus] = cycle + state[3]
+                else:
+                    self.words[bus] = state[1][state[2]]
+                    if state[2] == len(state[1]) - 1:
+                        self.last |= 1 << bus
+            for bus in range(NUM_CAN):
+                if self.active[bus] is None and self.queues[bus] and cycle >= self.hold_until[bus]:
+                    frame, gap = self.queues[bus].popleft()
+                    words = frame.beat_data()
+                    self.active[bus] = [frame, words, 0, gap]
+                    self.header[bus] = (frame.ident, frame.ide, frame.fdf, frame.brs, frame.esi,
+                                        frame.dlc, frame.stamp)
+                    self.words[bus] = words[0]
+                    self.valid |= 1 << bus
+                    if len(words) == 1:
+                        self.last |= 1 << bus
+                    else:
+                        self.last &= ~(1 << bus)
+                    header_changed = True
+            if done or header_changed:
+                self._drive_all()
+
+
+class CanTxSink:
+    """Takes frames from the 16 CAN transmit ports, checks the beat rules
+    and the closing beat after reset, and keeps the frames of the current
+    epoch per bus."""
+
+    def __init__(self, dut, errors):
+        self.dut = dut
+        self.errors = errors
+        self.frames = [[] for _ in range(NUM_CAN)]
+        self.partial = [None] * NUM_CAN
+        self.closed = [False] * NUM_CAN
+        self.cut = [False] * NUM_CAN
+        self.holding = True
+        self.ready_bits = 0
+        self.ready_patterns = [None] * NUM_CAN
+        self.last_activity = 0
+        self.closing_beats = 0
+        dut.can_tx_ready.value = self.ready_bits
+        self.task = cocotb.start_soon(self._run())
+
+    def new_epoch(self):
+        self.cut = [partial is not None for partial in self.partial]
+        self.frames = [[] for _ in range(NUM_CAN)]
+        self.closed = [False] * NUM_CAN
+
+    def set_ready(self, bus, pattern):
+        """pattern: None for always ready, else an iterator of bools."""
+        self.ready_patterns[bus] = pattern
+        if self.holding:
+            return
+        if pattern is None or next(pattern):
+            self.ready_bits |= 1 << bus
+        else:
+            self.ready_bits &= ~(1 << bus)
+        self.dut.can_tx_ready.value = self.ready_bits
+
+    def hold(self, holding):
+        """Takes no beat while holding, as a controller kept in reset."""
+        self.holding = holding
+        self.ready_bits = 0
+        if not holding:
+            for bus, pattern in enumerate(self.ready_patterns):
+                if pattern is None or next(pattern):
+                    self.ready_bits |= 1 << bus
+        self.dut.can_tx_ready.value = self.ready_bits
+
+    def _take(self, bus, vectors):
+        data, last, error, ident, ide, fdf, brs, esi, dlc = vectors
+        header = ((ident >> 29 * bus) & ((1 << 29) - 1), ide >> bus & 1, fdf >> bus & 1,
+                  brs >> bus & 1, esi >> bus & 1, dlc >> 4 * bus & 15)
+        word = data >> 64 * bus & ((1 << 64) - 1)
+        partial = self.partial[bus]
+        if partial is None:
+            partial = self.partial[bus] = [header, []]
+        elif partial[0] != header and not (last >> bus & 1 and error >> bus & 1):
+            self.errors.append("can%d: header changed within a frame: %s then %s"
+                               % (bus, partial[0], header))
+        partial[1].append(word)
+        if not last >> bus & 1:
+            return
+        self.partial[bus] = None
+        self.last_activity = sim_ns()
+        if error >> bus & 1:
+            self.closing_beats += 1
+            if self.closed[bus]:
+                self.errors.append("can%d: frame with can_tx_error set at %.0f ns" % (bus, sim_ns()))
+            elif len(partial[1]) != 1 and not self.cut[bus]:
+                self.errors.append("can%d: closing beat ended a %d-beat frame" % (bus, len(partial[1])))
+            self.closed[bus] = True
+            return
+        ident, ide, fdf, brs, esi, dlc = partial[0]
+        if not self.closed[bus]:
+            self.errors.append("can%d: frame before the closing beat after reset" % bus)
+            self.closed[bus] = True
+        length = dlc_to_length(dlc, fdf)
+        raw = b"".join(word.to_bytes(8, "little") for word in partial[1])
+        if len(partial[1]) != can_beats(length):
+            self.errors.append("can%d: %d beats for DLC %d" % (bus, len(partial[1]), dlc))
+        if not fdf and dlc > 8:
+            self.errors.append("can%d: classical frame with DLC %d" % (bus, dlc))
+        elif length_to_dlc(length) != dlc:
+            self.errors.append("can%d: DLC %d is not the smallest code for %d bytes" % (bus, dlc, length))
+        if any(raw[length:8 * can_beats(length)]):
+            self.errors.append("can%d: nonzero data past the length: %s" % (bus, raw.hex()))
+        if not ide:
+            ident &= 0x7FF
+        self.frames[bus].append(CanOut(ident, ide, fdf, brs, esi, raw[:length]))
+
+    async def _run(self):
+        clock = RisingEdge(self.dut.clk)
+        dut = self.dut
+        while True:
+            await clock
+            valid = as_int(dut.can_tx_valid)
+            taken = valid & self.ready_bits
+            if taken:
+                vectors = (as_int(dut.can_tx_data), as_int(dut.can_tx_last), as_int(dut.can_tx_error),
+                           as_int(dut.can_tx_id), as_int(dut.can_tx_ide), as_int(dut.can_tx_fdf),
+                           as_int(dut.can_tx_brs), as_int(dut.can_tx_esi), as_int(dut.can_tx_dlc))
+                for bus in bits_of(taken):
+                    self._take(bus, vectors)
+            patterned = False
+            bits = 0
+            for bus, pattern in enumerate(self.ready_patterns):
+                if pattern is None:
+                    bits |= 1 << bus
+                else:
+                    patterned = True
+                    if next(pattern):
+                        bits |= 1 << bus
+            if self.holding:
+                bits = 0
+            if bits != self.ready_bits:
+                self.ready_bits = bits
+                dut.can_tx_ready.value = bits
+            if not valid and not patterned:
+                await dut.can_tx_valid.value_change
+
+
+class EthTxMonitor:
+    """Collects the frames of one Ethernet transmit port and checks tkeep,
+    tuser, the minimum length and the closing beat after reset."""
+
+    def __init__(self, env, port, sink):
+        self.env = env
+        self.port = port
+        self.sink = sink
+        self.frames = []
+        self.times = []
+        self.starts = []
+        self.closed = False
+        self.cut = False
+        self.closing_beats = 0
+        self.stalled = False
+        self.task = cocotb.start_soon(self._run())
+
+    def new_epoch(self):
+        self.cut = self.sink.active
+        self.clear()
+        self.closed = False
+
+    def clear(self):
+        self.frames = []
+        self.times = []
+        self.starts = []
+        self.stalled = self.sink.pause or self.sink._pause_generator is not None
+
+    async def _run(self):
+        errors = self.env.errors
+        name = "eth%d" % self.port
+        while True:
+            frame = await self.sink.recv(compact=False)
+            self.env.last_activity = sim_ns()
+            keep = frame.tkeep
+            beats = len(keep) // 8
+            last_keep = keep[-8:]
+            count = sum(last_keep)
+            if any(not bit for bit in keep[:-8]) or last_keep != [1] * count + [0] * (8 - count) or count == 0:
+                errors.append("%s: tkeep not contiguous at %.0f ns" % (name, sim_ns()))
+            data = bytes(byte for byte, bit in zip(frame.tdata, keep) if bit)
+            if frame.tuser[-1]:
+                self.closing_beats += 1
+                if self.closed:
+                    errors.append("%s: frame with tuser set at %.0f ns" % (name, sim_ns()))
+                elif last_keep != [1] + [0] * 7:
+                    errors.append("%s: closing beat with tkeep %s" % (name, last_keep))
+                elif beats != 1 and not self.cut:
+                    errors.append("%s: closing beat ended a %d-beat frame" % (name, beats))
+                self.closed = True
+                continue
+            if not self.closed:
+                errors.append("%s: frame before the closing beat after reset" % name)
+                self.closed = True
+            if len(data) < 60:
+                errors.append("%s: %d-byte frame" % (name, len(data)))
+            self.frames.append(data)
+            self.times.append(sim_ns())
+            self.starts.append(get_sim_time_ns(frame.sim_time_start))
+
+
+class CvyEnv:
+    def __init__(self, dut, seed=None):
+        self.dut = dut
+        seed = cocotb.RANDOM_SEED if seed is None else seed
+        self.seed = seed
+        self.rng = random.Random(seed)
+        self.log = dut._log
+        self.model = CvyModel()
+        self.board = Scoreboard()
+        self.errors = []
+        self.tx_missing = [0] * NUM_PORT
+        self.last_activity = 0
+        self.coverage = {}
+
+        # rst_n falls just after time 0, so that every asynchronous reset
+        # sees an edge even when the start state is random
+        dut.rst_n.value = Immediate(1)
+        cocotb.start_soon(self._power_on_reset())
+        dut.time_step.value = Immediate(0)
+        for port in range(NUM_ETH):
+            for name in ("tdata", "tkeep", "tvalid", "tlast", "tuser"):
+                getattr(dut, "eth%d_rx_%s" % (port, name)).value = Immediate(0)
+            getattr(dut, "eth%d_tx_tready" % port).value = Immediate(0)
+            logging.getLogger("cocotb.%s.eth%d_rx" % (dut._name, port)).setLevel(logging.WARNING)
+            logging.getLogger("cocotb.%s.eth%d_tx" % (dut._name, port)).setLevel(logging.WARNING)
+        for name in ("psel", "penable", "pwrite", "paddr", "pwdata", "pstrb", "pprot"):
+            getattr(dut, "apb_" + name).value = Immediate(0)
+        cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps", period_high=CLOCK_PS // 2).start(start_high=False))
+
+        self.apb = ApbMaster(ApbBus.from_prefix(dut, "apb"), dut.clk)
+        self.apb.pslverr_present = False
+        self.apb.log.setLevel("WARNING")
+
+        self.sources = []
+        self.sinks = []
+        self.monitors = []
+        self.senders = []
+        for port in range(NUM_ETH):
+            source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "eth%d_rx" % port), dut.clk)
+            sink = AxiStreamSink(AxiStreamBus.from_prefix(dut, "eth%d_tx" % port), dut.clk)
+            source.set_pause_generator(self._mac_pacing())
+            self.sources.append(source)
+            self.sinks.append(sink)
+            self.monitors.append(EthTxMonitor(self, port, sink))
+            self.senders.append(deque())
+        self.sender_wake = [Event() for _ in range(NUM_ETH)]
+        self.sender_idle = [Event() for _ in range(NUM_ETH)]
+        for port in range(NUM_ETH):
+            self.sender_idle[port].set()
+            cocotb.start_soon(self._eth_sender(port))
+        self.can_rx = CanRxDriver(dut)
+        self.can_tx = CanTxSink(dut, self.errors)
+        self.eth_patterns = [None] * NUM_ETH
+        self.powered = False
+        self.hold_sinks(True)
+
+    async def _power_on_reset(self):
+        await Timer(1, "ps")
+        self.dut.rst_n.value = 0
+
+    @staticmethod
+    def _mac_pacing():
+        while True:
+            yield False
+            yield True
+            yield True
+
+    def set_eth_ready(self, port, pattern):
+        """pattern: None for always ready, else an iterator of bools."""
+        self.eth_patterns[port] = pattern
+        if pattern is not None:
+            self.monitors[port].stalled = True
+        if not self.holding:
+            self._apply_eth_ready(port)
+
+    def _apply_eth_ready(self, port):
+        sink = self.sinks[port]
+        pattern = self.eth_patterns[port]
+        sink.set_pause_generator(None if pattern is None else not_ready(pattern))
+        sink.pause = self.holding
+
+    def hold_sinks(self, holding):
+        """The transmit sinks take nothing while held, as MACs and CAN
+        controllers kept in reset."""
+        self.holding = holding
+        for port, sink in enumerate(self.sinks):
+            if holding:
+                sink.set_pause_generator(None)
+                sink.pause = True
+            else:
+                self._apply_eth_ready(port)
+        self.can_tx.hold(holding)
+
+    def release(self):
+        """Ends the reset now."""
+        self.dut.rst_n.value = 1
+        self.powered = True
+        self.hold_sinks(False)
+
+    def cover(self, name, amount=1):
+        self.coverage[name] = self.coverage.get(name, 0) + amount
+
+    # register port
+
+    async def access_sequence(self, accesses):
+        """Issues (write, address, data, strobe) accesses back to back and
+        returns (prdata, pslverr) of each as seen in its access phase."""
+        results = []
+        dut = self.dut
+
+        async def sample():
+            while len(results) < len(accesses):
+                await FallingEdge(dut.clk)
+                if as_int(dut.apb_psel) and as_int(dut.apb_penable) and as_int(dut.apb_pready):
+                    results.append((as_int(dut.apb_prdata), bool(as_int(dut.apb_pslverr))))
+
+        sampler = cocotb.start_soon(sample())
+        for write, address, data, strobe in accesses:
+            if write:
+                self.apb.write_nowait(address, data, strb=strobe)
+            else:
+                self.apb.read_nowait(address)
+        await sampler
+        await self.apb.wait()
+        self.apb.queue_rx.clear()
+        return results
+
+    async def access(self, write, address, data=0, strobe=0xF):
+        return (await self.access_sequence([(write, address, data, strobe)]))[0]
+
+    async def read(self, address, check=True):
+        data, error = await self.access(False, address)
+        if check:
+            expected, expected_error = self.model.read(address)
+            if error != expected_error:
+                self.errors.append("read 0x%04x: pslverr %d, expected %d" % (address, error, expected_error))
+        return data
+
+    async def write(self, address, data, strobe=0xF):
+        _, error = await self.access(True, address, data, strobe)
+        expected_error = self.model.write(address, data, strobe)
+        if error != expected_error:
+            self.errors.append("write 0x%04x = 0x%08x: pslverr %d, expected %d"
+                               % (address, data, error, expected_error))
+        return error
+
+    async def expect_read(self, address, expected=None, what=None):
+        data = await self.read(address)
+        if expected is None:
+            expected = self.model.read(address)[0]
+        if data != expected:
+            self.errors.append("%s (0x%04x): read 0x%08x, expected 0x%08x"
+                               % (what or "register", address, data, expected))
+        return data
+
+    async def wait_commands(self, limit=2000):
+        for _ in range(limit):
+            status = await self.read(REG_STATUS)
+            if not status & (STATUS_CMD_BUSY | STATUS_ST_BUSY):
+                return status
+        self.errors.append("command still busy after %d status reads" % limit)
+        raise AssertionError("\n".join(self.errors))
+
+    async def command(self, address, value):
+        await self.wait_commands()
+        error = await self.write(address, value)
+        await self.wait_commands()
+        return error
+
+    async def load_table_regs(self, key=0, mask=0, action=0):
+        words = [(REG_TBL_KEY0, key & 0xFFFFFFFF), (REG_TBL_KEY1, key >> 32),
+                 (REG_TBL_MASK0, mask & 0xFFFFFFFF), (REG_TBL_MASK1, mask >> 32)]
+        words += [(REG_TBL_ACT0 + 4 * word, action >> 32 * word & 0xFFFFFFFF) for word in range(4)]
+        for address, value in words:
+            if self.model.regs[address] != value:
+                await self.write(address, value)
+
+    async def init_state(self, index):
+        """Runs the init and read state commands and returns the generation
+        that the block reports."""
+        await self.command(REG_ST_CMD, st_cmd(ST_OP_INIT, index))
+        await self.command(REG_ST_CMD, st_cmd(ST_OP_READ, index))
+        return await self.expect_read(REG_ST_GEN, what="generation of state %d" % index)
+
+    async def install(self, target, index, key, action, mask=0, new_state=True):
+        if new_state:
+            action.gen = await self.init_state(action.state_idx)
+        await self.load_table_regs(key, mask, action.pack())
+        await self.command(REG_TBL_CMD, tbl_cmd(TBL_OP_WRITE, target, index))
+
+    async def invalidate(self, target, index):
+        await self.command(REG_TBL_CMD, tbl_cmd(TBL_OP_INVALIDATE, target, index))
+
+    # reset and start
+
+    def loud_outputs(self):
+        dut = self.dut
+        names = ["can_rx_ready", "can_tx_valid"]
+        for port in range(NUM_ETH):
+            names += ["eth%d_rx_tready" % port, "eth%d_tx_tvalid" % port]
+        return ["%s=0x%x" % (name, as_int(getattr(dut, name))) for name in names
+                if as_int(getattr(dut, name))]
+
+    async def reset(self, cycles=8):
+        """Asserts rst_n, dropping whatever the sources were sending, and
+        checks that every ready and valid output stays low meanwhile."""
+        self.dut.rst_n.value = 0
+        self.hold_sinks(True)
+        for queue in self.senders:
+            queue.clear()
+        for source in self.sources:
+            source.clear()
+            source.assert_reset(True)
+        self.can_rx.clear()
+        for cycle in range(cycles):
+            await RisingEdge(self.dut.clk)
+            loud = self.loud_outputs()
+            # a simulated asynchronous reset that is low from time zero only
+            # acts at the first clock edge, so a random start state shows there
+            if loud and (self.powered or cycle > 0):
+                self.errors.append("in reset cycle %d of %d: %s" % (cycle + 1, cycles, ", ".join(loud)))
+        for source in self.sources:
+            source.assert_reset(False)
+        self.model.reset()
+        self.board = Scoreboard()
+        self.tx_missing = [0] * NUM_PORT
+        for monitor in self.monitors:
+            monitor.new_epoch()
+        self.can_tx.new_epoch()
+        await RisingEdge(self.dut.clk)
+        self.release()
+
+    async def wait_init(self, limit=12000):
+        start = sim_ns()
+        while sim_ns() - start < limit * CLOCK_PS / 1000:
+            status = await self.read(REG_STATUS)
+            if status & STATUS_INIT_DONE:
+                return status
+        self.errors.append("INIT_DONE not set %d cycles after reset" % limit)
+        raise AssertionError("\n".join(self.errors))
+
+    async def start(self, sacrifice=True):
+        await self.reset()
+        await self.wait_init()
+        if sacrifice:
+            await self.sacrifice()
+
+    async def sacrifice(self):
+        """Sends the first frame of every receive port, which the block
+        discards, and checks that nothing came of it."""
+        for port in range(NUM_ETH):
+            frame = bytes([0x02, 0, 0, 0, 0x5A, port]) + bytes([0x02, 0, 0, 0, 0xA5, port]) \
+                + b"\x88\xb6" + bytes(range(50))
+            self._queue_eth(port, frame, False, 0)
+        for bus in range(NUM_CAN):
+            self.can_rx.send(bus, CanFrame(0x7E0 + bus, 0, 0, 0, 0, 8, bytes(range(8)), stamp=bus))
+        await self.wait_sources()
+        await ClockCycles(self.dut.clk, 200)
+        for reason in range(1, NUM_REASON):
+            await self.expect_read(drop_cnt_reg(reason), 0, "drops with reason %d after the discarded frames"
+                                   % reason)
+        await self.expect_read(REG_ACCEPT_CNT, 0, "accepted count after the discarded frames")
+
+    async def pulse_time_step(self):
+        await RisingEdge(self.dut.clk)
+        self.dut.time_step.value = 1
+        await RisingEdge(self.dut.clk)
+        self.dut.time_step.value = 0
+
+    # stimulus
+
+    def _queue_eth(self, port, frame, error, gap):
+        tuser = [0] * (len(frame) - 1) + [1 if error else 0]
+        self.senders[port].append((AxiStreamFrame(frame, tuser=tuser), gap))
+        self.sender_idle[port].clear()
+        self.sender_wake[port].set()
+
+    async def _eth_sender(self, port):
+        source = self.sources[port]
+        queue = self.senders[port]
+        while True:
+            if not queue:
+                self.sender_idle[port].set()
+                self.sender_wake[port].clear()
+                await self.sender_wake[port].wait()
+                continue
+            frame, gap = queue.popleft()
+            await source.send(frame)
+            await source.wait()
+            if gap:
+                await ClockCycles(self.dut.clk, gap)
+
+    def send_eth(self, port, frame, error=False, gap=0):
+        outcomes = self.model.eth_ingress(port, frame, error)
+        for outcome in outcomes:
+            self.board.add(outcome)
+        self._queue_eth(port, frame, error, gap)
+        return outcomes
+
+    def send_can(self, bus, frame, gap=0):
+        outcome = self.model.can_ingress(bus, frame)
+        self.board.add(outcome)
+        self.can_rx.send(bus, frame, gap)
+        return outcome
+
+    async def wait_sources(self, limit_ns=150000):
+        """Waits until every frame queued for the receive ports was taken."""
+        try:
+            for port in range(NUM_ETH):
+                await with_timeout(self.sender_idle[port].wait(), limit_ns, "ns")
+                await with_timeout(self.sources[port].wait(), limit_ns, "ns")
+            await with_timeout(self.can_rx.idle_event.wait(), limit_ns, "ns")
+        except SimTimeoutError:
+            stuck = ["eth%d: %d frames" % (port, len(self.senders[port]) + self.sources[port].count())
+                     for port in range(NUM_ETH) if not self.sender_idle[port].is_set()
+                     or not self.sources[port].idle()]
+            stuck += ["can%d: %d frames" % (bus, len(self.can_rx.queues[bus]) + bool(self.can_rx.active[bus]))
+                      for bus in range(NUM_CAN) if self.can_rx.queues[bus] or self.can_rx.active[bus]]
+            self.errors.append("receive ports stopped taking frames: %s" % ", ".join(stuck))
+            raise AssertionError("\n".join(self.errors))
+
+    async def drain(self, limit_ns=100000, quiet_ns=1000):
+        """Waits until every source is idle, every cell is free again and the
+        transmit ports have been quiet for quiet_ns."""
+        await self.wait_sources()
+        start = sim_ns()
+        free = None
+        while sim_ns() - start < limit_ns:
+            await ClockCycles(self.dut.clk, 300)
+            quiet = sim_ns() - max(self.last_activity, self.can_tx.last_activity)
+            if quiet < quiet_ns:
+                continue
+            free = await self.read(REG_FREE_CELLS)
+            if free == 4096:
+                return True
+        self.errors.append("not idle %.0f ns after the last frame was sent: FREE_CELLS %s"
+                           % (limit_ns, free))
+        return False
+
+    # checks
+
+    def received(self):
+        return [monitor.frames for monitor in self.monitors], self.can_tx.frames
+
+    async def check_traffic(self, allow_tx_drops=False, eager=False):
+        """Compares everything sent since the last check with the model and
+        the counters with the model's; returns the list of errors."""
+        self.cover_outcomes()
+        eth_frames, can_frames = self.received()
+        errors, missing = self.board.check_all(eth_frames, can_frames, self.model.templates(),
+                                               [self.model.pack_enabled(p) for p in range(NUM_ETH)],
+                                               eager)
+        for egress in range(NUM_PORT):
+            self.tx_missing[egress] += missing[egress]
+            if missing[egress] and not allow_tx_drops:
+                errors.append("egress %d: %d expected frames or PDUs never sent"
+                              % (egress, missing[egress]))
+        for egress in range(NUM_PORT):
+            value = await self.read(txdrop_cnt_reg(egress))
+            if value != self.tx_missing[egress]:
+                errors.append("TXDROP_CNT[%d] = %d, expected %d (frames or PDUs missing there)"
+                              % (egress, value, self.tx_missing[egress]))
+        for reason in range(1, NUM_REASON):
+            expected = self.model.drop_cnt[reason]
+            if reason == RSN_EGR_FULL:
+                expected += sum(self.tx_missing)
+            value = await self.read(drop_cnt_reg(reason))
+            if value != expected:
+                errors.append("DROP_CNT[%d] = %d, expected %d" % (reason, value, expected))
+        value = await self.read(REG_ACCEPT_CNT)
+        if value != self.model.accept_cnt:
+            errors.append("ACCEPT_CNT = %d, expected %d" % (value, self.model.accept_cnt))
+        errors += self.check_pacing()
+        self.last_tunnel_frames = self.board.tunnel_frames
+        self.board = Scoreboard()
+        for monitor in self.monitors:
+            monitor.clear()
+        self.can_tx.frames = [[] for _ in range(NUM_CAN)]
+        return errors
+
+    def check_pacing(self):
+        """The next frame of a port never starts before the previous one has
+        had its time on the wire; checked on ports never held back in the
+        phase, where a frame starts as soon as it is offered."""
+        errors = []
+        for port, monitor in enumerate(self.monitors):
+            if monitor.stalled:
+                continue
+            speed = self.model.regs[port_reg(port, REG_PORT_SPEED)]
+            speed = 10 if speed == 0 or speed > 10 else speed
+            for index in range(1, len(monitor.starts)):
+                wire_ns = (len(monitor.frames[index - 1]) + 24) * 8 / speed
+                spacing = monitor.starts[index] - monitor.starts[index - 1]
+                if spacing < wire_ns - 2 * CLOCK_PS / 1000:
+                    errors.append("eth%d at %d Gb/s: frame %d started %.1f ns after a %d-byte frame, "
+                                  "%.1f ns are needed" % (port, speed, index, spacing,
+                                                          len(monitor.frames[index - 1]), wire_ns))
+                    break
+            self.cover("paced frames checked", max(0, len(monitor.starts) - 1))
+        return errors
+
+    def cover_outcomes(self):
+        for outcome in self.board.outcomes:
+            self.cover("%s outcome %s" % (outcome.kind, REASON_NAMES[outcome.reason]))
+            destinations = len(outcome.deliveries)
+            if destinations > 1:
+                self.cover("%s multicast" % outcome.kind)
+            if outcome.kind == "pdu" and any(egress >= PORT_ETH0 for egress in outcome.deliveries):
+                self.cover("PDU to an Ethernet port")
+            if outcome.source >= PORT_ETH0 and outcome.kind == "pdu":
+                self.cover("tunnel PDU received")
+
+    def finish(self, errors=()):
+        errors = list(self.errors) + list(errors)
+        for name, count in sorted(self.coverage.items()):
+            self.log.info("cover %s: %d", name, count)
+        if errors:
+            for error in errors[:40]:
+                self.log.error(error)
+            raise AssertionError("%d errors, first: %s" % (len(errors), errors[0]))

@@ -1,0 +1,125 @@
+import model_path  # noqa: F401
+from cvy_frames import Template
+from cvy_model import (NUM_ETH, REG_TPL_CTRL, REG_TPL_DMAC_HI, REG_TPL_DMAC_LO, REG_TPL_IP,
+                       REG_TPL_IP_DST, REG_TPL_IP_SRC, REG_TPL_SMAC_HI, REG_TPL_SMAC_LO,
+                       REG_TPL_UDP, REG_TPL_VLAN, REG_TBL_CMD, REG_TUN_CFG, REG_TUN_CTRL,
+                       REG_TUN_FLUSH, TBL_OP_WRITE, TBL_TGT_DEFAULT, TBL_TGT_EXACT, TBL_TGT_TERN,
+                       port_reg, tbl_cmd)
+from cvy_tables import (KEY_TYPE_CAN, NUM_DEFAULT, PORT_ETH0, CuckooPlacer, candidate_slots,
+                        exact_index_fields, hash0, hash1, key_type)
+
+
+async def set_template(env, port, template):
+    values = {
+        REG_TPL_CTRL: int(template.udp) | int(template.vlan) << 1 | template.eth_class << 2,
+        REG_TPL_DMAC_LO: template.dmac & 0xFFFFFFFF,
+        REG_TPL_DMAC_HI: template.dmac >> 32,
+        REG_TPL_SMAC_LO: template.smac & 0xFFFFFFFF,
+        REG_TPL_SMAC_HI: template.smac >> 32,
+        REG_TPL_VLAN: template.pcp << 12 | template.vid,
+        REG_TPL_IP_SRC: template.ip_src,
+        REG_TPL_IP_DST: template.ip_dst,
+        REG_TPL_UDP: template.sport,
+        REG_TPL_IP: template.tos << 8 | template.ttl,
+    }
+    for offset, value in values.items():
+        await env.write(port_reg(port, offset), value)
+
+
+def random_template(rng, udp=None, vlan=None):
+    return Template(dmac=rng.getrandbits(48), smac=rng.getrandbits(48) & ~(1 << 40),
+                    vlan=bool(rng.getrandbits(1)) if vlan is None else vlan, vid=rng.getrandbits(12),
+                    pcp=rng.getrandbits(3), udp=bool(rng.getrandbits(1)) if udp is None else udp,
+                    ip_src=rng.getrandbits(32), ip_dst=rng.getrandbits(32), sport=rng.getrandbits(16),
+                    ttl=rng.randrange(1, 256), tos=rng.getrandbits(8), eth_class=rng.randrange(4))
+
+
+async def configure_tunnels(env, templates, pack_mask, flush_ns, decap=0, etype=0x88B5,
+                            udp_port=49152):
+    await env.write(REG_TUN_CFG, udp_port << 16 | etype)
+    await env.write(REG_TUN_FLUSH, flush_ns)
+    await env.write(REG_TUN_CTRL, pack_mask | decap)
+    for port in range(NUM_ETH):
+        await set_template(env, port, templates[port])
+
+
+class Routes:
+    """Installs routes through the table commands, with exact entries placed
+    over their four candidate slots like software would."""
+
+    def __init__(self, env, traffic):
+        self.env = env
+        self.traffic = traffic
+        self.placer = CuckooPlacer(env.rng)
+        self.exact_keys = {}
+        self.tern_indexes = set()
+        self.moves = 0
+
+    async def exact(self, key, action):
+        steps = self.placer.place(key)
+        if steps is None:
+            raise AssertionError("no slot for key 0x%011x" % key)
+        for step in steps:
+            if step[0] == "move":
+                await self.move(step[1], step[2], step[3])
+            else:
+                await self.env.install(TBL_TGT_EXACT, step[2], key, action)
+        self.exact_keys[key] = action
+
+    async def crowd(self, key):
+        """Fills the four candidate slots of key with other keys that hash
+        to the same rows, so that placing key needs a move."""
+        rng = self.env.rng
+        for slot in candidate_slots(key):
+            if slot in self.placer.owner:
+                continue
+            way, _, row = exact_index_fields(slot)
+            while True:
+                filler = rng.getrandbits(41) & ~(3 << 39) | 1 << 39
+                if (hash0(filler) if way == 0 else hash1(filler)) == row and self.placer.slot_of(filler) is None:
+                    break
+            await self.env.install(TBL_TGT_EXACT, slot, filler, self.traffic.action("eth"))
+            self.placer.owner[slot] = filler
+            self.exact_keys[filler] = None
+
+    async def move(self, key, source, target):
+        """Rewrites an entry into another slot, then frees the old one; the
+        entry keeps its action and state."""
+        action = self.env.model.tables.exact[source].action
+        await self.env.load_table_regs(key, 0, action)
+        await self.env.command(REG_TBL_CMD, tbl_cmd(TBL_OP_WRITE, TBL_TGT_EXACT, target))
+        await self.env.invalidate(TBL_TGT_EXACT, source)
+        self.moves += 1
+        self.env.cover("exact entry moved")
+
+    async def ternary(self, index, value, mask, action):
+        self.tern_indexes.add(index)
+        await self.env.install(TBL_TGT_TERN, index, value, action, mask=mask)
+
+    async def default(self, index, action):
+        await self.env.install(TBL_TGT_DEFAULT, index, 0, action)
+
+
+def default_kind(index):
+    return "eth" if PORT_ETH0 <= index < PORT_ETH0 + NUM_ETH else "pdu"
+
+
+def key_kind(key):
+    return "pdu" if key_type(key) == KEY_TYPE_CAN else "eth"
+
+
+async def random_routes(routes, rng, keys, exact_count, tern_count, default_share=0.75, crowded=0):
+    """Default actions for most sources, ternary entries over neighbours of
+    keys, and exact entries for a sample of keys, the first crowded of them
+    placed only after their four slots were filled."""
+    traffic = routes.traffic
+    for index in range(NUM_DEFAULT):
+        if rng.random() < default_share:
+            await routes.default(index, traffic.action(default_kind(index)))
+    for index in sorted(rng.sample(range(64), tern_count)):
+        value, mask = traffic.ternary(rng.choice(keys))
+        await routes.ternary(index, value, mask, traffic.action(key_kind(value)))
+    for number, key in enumerate(rng.sample(keys, min(exact_count, len(keys)))):
+        if number < crowded:
+            await routes.crowd(key)
+        await routes.exact(key, traffic.action(key_kind(key)))
