@@ -2,23 +2,31 @@ module cvy_rel_chk (
     clk,
     rst_n,
     rel_init_done,
+    now_ns,
+    epoch,
     sta_out_valid,
     sta_out_dest,
-    sta_out_entry,
-    rel_enq_valid,
-    rel_enq_entry
+    move_valid,
+    move_dest,
+    move_due,
+    move_epoch
 );
 
   `include "cvy_defs.vh"
 
+  localparam DUE_W = 18;
+
   input wire clk;
   input wire rst_n;
   input wire rel_init_done;
+  input wire [DUE_W-1:0] now_ns;
+  input wire [EPOCH_W-1:0] epoch;
   input wire sta_out_valid;
   input wire [NUM_PORT-1:0] sta_out_dest;
-  input wire [ENQ_W-1:0] sta_out_entry;
-  input wire [NUM_PORT-1:0] rel_enq_valid;
-  input wire [NUM_PORT*ENQ_W-1:0] rel_enq_entry;
+  input wire move_valid;
+  input wire [NUM_PORT-1:0] move_dest;
+  input wire [DUE_W-1:0] move_due;
+  input wire [EPOCH_W-1:0] move_epoch;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -30,19 +38,37 @@ module cvy_rel_chk (
   assert property (sta_out_valid |-> sta_out_dest != {NUM_PORT{1'b0}})
   else $error("accepted outcome without a destination");
 
-  // every outcome reaches exactly its destinations one cycle later
-  a_fan_out :
-  assert property (##1 rel_enq_valid == ($past(sta_out_valid) ? $past(sta_out_dest) : '0))
-  else $error("enqueue valid %h after outcome to %h", $sampled(rel_enq_valid), $past(sta_out_dest));
+  a_move_has_dest :
+  assert property (move_valid |-> move_dest != {NUM_PORT{1'b0}})
+  else $error("moved entry without a destination");
+
+  // moves that are not yet due reach each release fifo in due order, so a
+  // head never blocks an earlier entry behind it
+  wire [DUE_W-1:0] move_to_due = move_due - now_ns;
+  wire move_early = move_valid && move_epoch == epoch && !move_to_due[DUE_W-1];
 
   genvar port;
   generate
     for (port = 0; port < NUM_PORT; port = port + 1) begin : g_port
-      a_entry :
-      assert property (rel_enq_valid[port] |-> rel_enq_entry[port*ENQ_W+:ENQ_W] == $past(
-          sta_out_entry
-      ))
-      else $error("egress %0d receives a changed entry", port);
+      logic last_valid;
+      logic [DUE_W-1:0] last_due;
+      logic [EPOCH_W-1:0] last_epoch;
+      wire [DUE_W-1:0] step = move_due - last_due;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          last_valid <= 1'b0;
+        end else if (move_valid && move_dest[port]) begin
+          last_valid <= 1'b1;
+          last_due   <= move_due;
+          last_epoch <= move_epoch;
+        end
+      end
+
+      a_due_order :
+      assert property (move_early && move_dest[port] && last_valid && last_epoch == move_epoch
+          |-> !step[DUE_W-1])
+      else $error("egress %0d receives due %0d after due %0d", port, move_due, last_due);
     end
   endgenerate
 
@@ -52,9 +78,12 @@ bind cvy_rel cvy_rel_chk u_cvy_rel_chk (
     .clk(clk),
     .rst_n(rst_n),
     .rel_init_done(rel_init_done),
+    .now_ns(time_ns[17:0]),
+    .epoch(epoch),
     .sta_out_valid(sta_out_valid),
     .sta_out_dest(sta_out_dest),
-    .sta_out_entry(sta_out_entry),
-    .rel_enq_valid(rel_enq_valid),
-    .rel_enq_entry(rel_enq_entry)
+    .move_valid(move_valid),
+    .move_dest(move_dest),
+    .move_due(move_due),
+    .move_epoch(move_epoch)
 );

@@ -222,6 +222,10 @@ module cvy_top (
   wire [NUM_ETH*16-1:0] cfg_tpl_udp_src;
   wire [NUM_ETH*8-1:0] cfg_tpl_ttl;
   wire [NUM_ETH*8-1:0] cfg_tpl_tos;
+  wire [DELAY_CLASSES*32-1:0] cfg_delay_ns;
+  wire [NUM_PROF*RATE_MODE_W-1:0] cfg_rate_mode;
+  wire [NUM_PROF*RATE_COST_W-1:0] cfg_rate_cost;
+  wire [NUM_PROF*RATE_BURST_W-1:0] cfg_rate_burst;
 
   // ingress to buffer
   wire [EPOCH_W-1:0] epoch;
@@ -509,6 +513,9 @@ module cvy_top (
       .clk(clk),
       .rst_n(rst_sync_n),
       .sta_init_done(sta_init_done),
+      .cfg_rate_mode(cfg_rate_mode),
+      .cfg_rate_cost(cfg_rate_cost),
+      .cfg_rate_burst(cfg_rate_burst),
       .ing_key_valid(ing_key_valid),
       .ing_key(ing_key),
       .ing_key_stamp(ing_key_stamp),
@@ -561,6 +568,7 @@ module cvy_top (
       .rel_init_done(rel_init_done),
       .time_ns(time_ns),
       .epoch(epoch),
+      .cfg_delay_ns(cfg_delay_ns),
       .sta_out_valid(sta_out_valid),
       .sta_out_dest(sta_out_dest),
       .sta_out_entry(sta_out_entry),
@@ -677,6 +685,10 @@ module cvy_top (
       .cfg_tpl_udp_src(cfg_tpl_udp_src),
       .cfg_tpl_ttl(cfg_tpl_ttl),
       .cfg_tpl_tos(cfg_tpl_tos),
+      .cfg_delay_ns(cfg_delay_ns),
+      .cfg_rate_mode(cfg_rate_mode),
+      .cfg_rate_cost(cfg_rate_cost),
+      .cfg_rate_burst(cfg_rate_burst),
       .csr_tbl_valid(csr_tbl_valid),
       .lkp_tbl_ready(lkp_tbl_ready),
       .csr_tbl_op(csr_tbl_op),

@@ -1,24 +1,56 @@
+import os
 import random
-from collections import deque
+from collections import defaultdict, deque
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
 NUM_PORT = 20
+NUM_CLASS = 8
 ENQ_W = 78
+ENQ_SRC_LSB = 73
 STAMP_W = 66
-RELEASE_LATENCY = 1
+ID_W = 40
+IMMEDIATE_LATENCY = 3
+# the mover takes a head with a new due time at most once per tree pass
+RATE_GAP = int(os.environ.get("REL_RATE_GAP", "8"))
 
 
-class ReleaseModel:
+def pack_delays(delays):
+    return sum(delay << (32 * index) for index, delay in enumerate(delays))
+
+
+async def reset(dut, delays=None):
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    dut.rst_n.value = 0
+    dut.sta_out_valid.value = 0
+    dut.sta_out_dest.value = 0
+    dut.sta_out_entry.value = 0
+    dut.sta_out_delayed.value = 0
+    dut.sta_out_delay_class.value = 0
+    dut.sta_out_stamp.value = 0
+    dut.time_ns.value = 0
+    dut.epoch.value = 0
+    dut.cfg_delay_ns.value = pack_delays(delays or [500] * NUM_CLASS)
+    await ClockCycles(dut.clk, 3)
+    assert int(dut.rel_init_done.value) == 0, "init done during reset"
+    assert int(dut.rel_enq_valid.value) == 0, "enqueue during reset"
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    assert int(dut.rel_init_done.value) == 1, "init done not raised one cycle after reset"
+
+
+class ImmediateModel:
     """Immediate release: each outcome reaches each of its destinations after a fixed latency."""
 
     def __init__(self):
         self.due = deque()
 
     def outcome(self, cycle, dest, entry):
-        self.due.append((cycle + RELEASE_LATENCY, dest, entry))
+        self.due.append((cycle + IMMEDIATE_LATENCY, dest, entry))
 
     def expected(self, cycle):
         valid = 0
@@ -32,40 +64,18 @@ class ReleaseModel:
         return valid, entries
 
 
-async def reset(dut):
-    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
-    dut.rst_n.value = 0
-    dut.sta_out_valid.value = 0
-    dut.sta_out_dest.value = 0
-    dut.sta_out_entry.value = 0
-    dut.sta_out_delayed.value = 0
-    dut.sta_out_delay_class.value = 0
-    dut.sta_out_stamp.value = 0
-    dut.time_ns.value = 0
-    dut.epoch.value = 0
-    await ClockCycles(dut.clk, 3)
-    assert int(dut.rel_init_done.value) == 0, "init done during reset"
-    assert int(dut.rel_enq_valid.value) == 0, "enqueue during reset"
-    await FallingEdge(dut.clk)
-    dut.rst_n.value = 1
-    await RisingEdge(dut.clk)
-    await FallingEdge(dut.clk)
-    assert int(dut.rel_init_done.value) == 1, "init done not raised one cycle after reset"
-
-
 @cocotb.test()
 async def test_fan_out(dut):
-    """Random outcomes, immediate and delayed, reach every destination one cycle later."""
+    """Immediate outcomes reach every destination a fixed number of cycles later."""
     random.seed(cocotb.RANDOM_SEED)
     await reset(dut)
-    model = ReleaseModel()
+    model = ImmediateModel()
     errors = []
     enqueues = 0
     multi = 0
     time_ns = 0
 
     for cycle in range(5000):
-        # check what the outcome driven last cycle produced
         want_valid, want_entries = model.expected(cycle)
         valid = int(dut.rel_enq_valid.value)
         if valid != want_valid:
@@ -82,7 +92,7 @@ async def test_fan_out(dut):
         # next outcome, with changing payload also while idle
         time_ns += random.randrange(1, 4)
         dut.time_ns.value = time_ns
-        dut.epoch.value = (time_ns >> 12) & 3
+        dut.epoch.value = 0
         dut.sta_out_entry.value = random.getrandbits(ENQ_W)
         dut.sta_out_dest.value = random.getrandbits(NUM_PORT)
         dut.sta_out_delayed.value = random.getrandbits(1)
@@ -100,6 +110,7 @@ async def test_fan_out(dut):
             dut.sta_out_valid.value = 1
             dut.sta_out_dest.value = dest
             dut.sta_out_entry.value = entry
+            dut.sta_out_delayed.value = 0
             model.outcome(cycle, dest, entry)
         else:
             dut.sta_out_valid.value = 0
@@ -110,3 +121,379 @@ async def test_fan_out(dut):
     dut._log.info("enqueues %d, outcomes with several destinations %d", enqueues, multi)
     assert not errors, f"{len(errors)} errors"
     assert enqueues > 10000 and multi > 1000
+
+
+class Outcome:
+    def __init__(self, ident, edge, source, klass, dest, delayed, stamp, stamp_epoch):
+        self.ident = ident
+        self.edge = edge
+        self.source = source
+        self.klass = klass
+        self.dest = dest
+        self.delayed = delayed
+        self.stamp = stamp
+        self.stamp_epoch = stamp_epoch
+        self.immediate = False
+        self.entry = (source << ENQ_SRC_LSB) | (random.getrandbits(ENQ_SRC_LSB - ID_W) << ID_W) | ident
+
+    def ports(self):
+        return [port for port in range(NUM_PORT) if (self.dest >> port) & 1]
+
+
+class Bench:
+    """Drives outcomes and the time base one edge at a time and records every enqueue.
+
+    Edge e samples the inputs driven before it, and an enqueue registered at
+    edge e is seen after it. A release is on time when it is registered at
+    the first edge whose time has reached the due time.
+    """
+
+    def __init__(self, dut, delays):
+        self.dut = dut
+        self.delays = delays
+        self.edge = 0
+        self.time_ns = 100_000
+        self.phase = 0
+        self.epoch = 0
+        self.step_pending = None
+        self.epoch_pending = False
+        self.times = {0: self.time_ns}
+        self.epochs = {0: 0}
+        self.outcomes = []
+        self.seen = defaultdict(list)
+        self.strays = []
+        self.next_ident = 1
+        self.last_stamp = defaultdict(int)
+        self.step_edges = set()
+
+    def outcome(self, source, klass, dest, delayed=True, stamp=None, stamp_epoch=None):
+        # end stamps of one source never decrease
+        if stamp is None:
+            stamp = max(self.time_ns - random.randrange(0, 60), self.last_stamp[source])
+        self.last_stamp[source] = stamp
+        if stamp_epoch is None:
+            stamp_epoch = self.epoch
+        item = Outcome(self.next_ident, None, source, klass, dest, delayed, stamp, stamp_epoch)
+        self.next_ident += 1
+        return item
+
+    def step_time(self, delta):
+        self.step_pending = delta
+
+    async def cycle(self, item=None):
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        valid = int(dut.rel_enq_valid.value)
+        if valid:
+            entries = int(dut.rel_enq_entry.value)
+            for port in range(NUM_PORT):
+                if (valid >> port) & 1:
+                    entry = (entries >> (port * ENQ_W)) & ((1 << ENQ_W) - 1)
+                    self.seen[(entry & ((1 << ID_W) - 1), port)].append((self.edge, entry))
+
+        # time runs at 5/3 ns a cycle; a step jumps it and the epoch follows
+        # one cycle later
+        self.edge += 1
+        self.phase = (self.phase + 1) % 3
+        self.time_ns += 1 if self.phase == 0 else 2
+        if self.epoch_pending:
+            self.epoch = (self.epoch + 1) % 4
+            self.epoch_pending = False
+        if self.step_pending is not None:
+            self.time_ns += self.step_pending
+            self.step_pending = None
+            self.last_stamp.clear()
+            self.step_edges.add(self.edge)
+            self.epoch_pending = True
+        self.times[self.edge] = self.time_ns
+        self.epochs[self.edge] = self.epoch
+        dut.time_ns.value = self.time_ns
+        dut.epoch.value = self.epoch
+
+        if item is None:
+            dut.sta_out_valid.value = 0
+            dut.sta_out_entry.value = random.getrandbits(ENQ_W)
+            dut.sta_out_stamp.value = random.getrandbits(STAMP_W)
+        else:
+            item.edge = self.edge
+            self.outcomes.append(item)
+            dut.sta_out_valid.value = 1
+            dut.sta_out_dest.value = item.dest
+            dut.sta_out_entry.value = item.entry
+            dut.sta_out_delayed.value = int(item.delayed)
+            dut.sta_out_delay_class.value = item.klass
+            dut.sta_out_stamp.value = (item.stamp_epoch << 64) | (item.stamp & ((1 << 64) - 1))
+
+    def due_edge(self, item):
+        """First edge at or after arrival at which the entry is due, and whether a step made it due."""
+        due = item.stamp + self.delays[item.klass]
+        edge = item.edge
+        while edge <= self.edge:
+            if self.epochs[edge] != item.stamp_epoch:
+                return edge, True
+            if self.times[edge] >= due:
+                return edge, edge in self.step_edges
+            edge += 1
+        return None, False
+
+    def check(self, log):
+        errors = []
+        timed = defaultdict(list)
+        flushed = []
+        immediate = []
+        for item in self.outcomes:
+            held = item.delayed and item.stamp_epoch == self.epochs[item.edge + 1] and not item.immediate
+            if held:
+                edge, by_step = self.due_edge(item)
+            for port in item.ports():
+                got = self.seen.pop((item.ident, port), [])
+                if len(got) != 1:
+                    errors.append(
+                        f"outcome {item.ident} (edge {item.edge}, source {item.source}, class {item.klass}, "
+                        f"held {held}) at egress {port} enqueued {len(got)} times"
+                    )
+                    continue
+                at, entry = got[0]
+                if entry != item.entry:
+                    errors.append(f"outcome {item.ident} at egress {port} changed to {entry:x}")
+                if not held:
+                    immediate.append(at - item.edge)
+                    if at < item.edge + 2:
+                        errors.append(f"immediate outcome {item.ident} at egress {port} early")
+                elif edge is None:
+                    errors.append(f"outcome {item.ident} at egress {port} released at {at}, never due")
+                elif at < edge:
+                    errors.append(f"outcome {item.ident} at egress {port} released at {at}, due {edge}")
+                elif by_step:
+                    flushed.append((at, edge))
+                else:
+                    timed[port].append((edge, at, item.ident))
+        for key, got in self.seen.items():
+            errors.append(f"unexpected enqueue of {key[0]} at egress {key[1]}, {len(got)} times")
+
+        # a flush after a time step goes through the same mover, and entries
+        # that fall due before it has finished are reported apart
+        flush_end = max((at for at, _ in flushed), default=-1)
+        steps = sorted(self.step_edges)
+
+        def in_flush(edge):
+            return any(step <= edge <= flush_end for step in steps)
+
+        # allowed lateness: one cycle, plus one for every frame due at the
+        # same egress and edge and ahead of it in a work-conserving queue
+        worst_raw = 0
+        worst_rule = -1
+        worst_flush = -1
+        released = 0
+        for port, items in timed.items():
+            items.sort()
+            ready = -1
+            same = defaultdict(int)
+            for edge, _, _ in items:
+                same[edge] += 1
+            for edge, at, ident in items:
+                ready = max(edge, ready + 1)
+                allowed = max(edge + same[edge], ready + 1)
+                released += 1
+                if in_flush(edge):
+                    worst_flush = max(worst_flush, at - allowed)
+                    continue
+                worst_raw = max(worst_raw, at - edge)
+                worst_rule = max(worst_rule, at - allowed)
+                if at > allowed:
+                    errors.append(
+                        f"outcome {ident} at egress {port} released at {at}, due {edge}, allowed {allowed}"
+                    )
+        log.info(
+            "held releases %d: latest %d cycles after due, %d cycles against the allowed lateness",
+            released,
+            worst_raw,
+            worst_rule,
+        )
+        if worst_flush >= 0:
+            log.warning("due during a flush: up to %d cycles beyond the allowed lateness", worst_flush)
+        if flushed:
+            log.info("releases at a time step %d: latest %d cycles after the step", len(flushed), max(at - edge for at, edge in flushed))
+            if max(at - edge for at, edge in flushed) > len(flushed):
+                errors.append("flush slower than one entry per cycle")
+        if immediate:
+            log.info("immediate releases %d: latency %d to %d cycles", len(immediate), min(immediate), max(immediate))
+        return errors, released, worst_rule
+
+
+async def finish(bench, dut, cycles):
+    for _ in range(cycles):
+        await bench.cycle()
+    errors, released, worst = bench.check(dut._log)
+    for text in errors[:20]:
+        dut._log.error(text)
+    assert not errors, f"{len(errors)} errors"
+    return released, worst
+
+
+def random_dest():
+    roll = random.random()
+    if roll < 0.6:
+        return 1 << random.randrange(NUM_PORT)
+    if roll < 0.65:
+        return (1 << NUM_PORT) - 1
+    return random.getrandbits(NUM_PORT) | (1 << random.randrange(NUM_PORT))
+
+
+class Traffic:
+    """Frames of four Ethernet ports, some of them tunnel frames of up to 32 PDUs, CAN frames, and immediate outcomes."""
+
+    def __init__(self, bench, frame_gap):
+        self.bench = bench
+        self.frame_gap = frame_gap
+        self.queue = deque()
+        self.next_frame = {port: random.randrange(frame_gap[0]) for port in range(16, 20)}
+
+    def tick(self, cycle):
+        bench = self.bench
+        for port in range(16, 20):
+            if cycle >= self.next_frame[port]:
+                self.next_frame[port] = cycle + random.randrange(*self.frame_gap)
+                klass = random.randrange(NUM_CLASS)
+                if random.random() < 0.1:
+                    stamp = bench.time_ns
+                    for _ in range(random.randrange(1, 33)):
+                        self.queue.append(bench.outcome(port, klass, 1 << random.randrange(16), stamp=stamp))
+                else:
+                    self.queue.append(bench.outcome(port, klass, random_dest(), delayed=random.random() < 0.8))
+        for bus in range(16):
+            if random.random() < 0.002:
+                self.queue.append(bench.outcome(bus, random.randrange(NUM_CLASS), random_dest(), delayed=random.random() < 0.7))
+        if random.random() < 0.05:
+            self.queue.append(bench.outcome(random.randrange(NUM_PORT), 0, random_dest(), delayed=False))
+        return self.queue.popleft() if self.queue else None
+
+
+@cocotb.test()
+async def test_random_delays(dut):
+    """Random held and immediate outcomes on every source and class, with time steps forward and back."""
+    random.seed(cocotb.RANDOM_SEED + 1)
+    delays = [random.randrange(500, 4000) for _ in range(NUM_CLASS)]
+    delays[random.randrange(NUM_CLASS)] = 500
+    dut._log.info("delays %s", delays)
+    await reset(dut, delays)
+    bench = Bench(dut, delays)
+    traffic = Traffic(bench, (40, 120))
+
+    for cycle in range(15000):
+        if cycle in (5000, 10000):
+            bench.step_time(random.choice([5000, -3000, 40000, -40000]))
+        item = traffic.tick(cycle)
+        # an outcome committed just after a step may carry the old epoch
+        if item is not None and random.random() < 0.02:
+            item.stamp_epoch = (bench.epoch + 3) % 4
+        await bench.cycle(item)
+
+    released, worst = await finish(bench, dut, 3000)
+    assert released > 2000
+
+
+@cocotb.test()
+async def test_bursts(dut):
+    """Four tunnel frames of 32 PDUs fall due together on CAN buses, with a multicast to a busy and an idle egress."""
+    random.seed(cocotb.RANDOM_SEED + 2)
+    delays = [500, 600, 1000, 2000, 5000, 8000, 12000, 20000]
+    await reset(dut, delays)
+    bench = Bench(dut, delays)
+
+    for round_index in range(6):
+        klass = random.choice([2, 3, 4]) if round_index else 7
+        stamp = bench.time_ns
+        frames = []
+        for source in (16, 17, 18, 19):
+            buses = random.sample(range(16), 4)
+            frames.append(deque(bench.outcome(source, klass, 1 << random.choice(buses), stamp=stamp) for _ in range(32)))
+
+        # commits of the four frames interleave round robin
+        while any(frames):
+            for frame in frames:
+                if frame:
+                    await bench.cycle(frame.popleft())
+
+        # the same due time from another class and source, to a busy bus and an
+        # idle Ethernet port
+        busy = next(port for port in range(16) if any((o.dest >> port) & 1 for o in bench.outcomes[-128:]))
+        await bench.cycle(bench.outcome(3, klass, (1 << busy) | (1 << 18), stamp=stamp))
+        for _ in range(random.randrange(50, 400)):
+            item = None
+            if random.random() < 0.3:
+                item = bench.outcome(random.randrange(16), 0, 1 << random.randrange(16), delayed=False)
+            await bench.cycle(item)
+
+    released, worst = await finish(bench, dut, 13000)
+    assert released >= 6 * 130
+
+
+@cocotb.test()
+async def test_full(dut):
+    """More held entries than the calendar holds: the excess is released at once, nothing is lost."""
+    random.seed(cocotb.RANDOM_SEED + 3)
+    delays = [20000] * NUM_CLASS
+    await reset(dut, delays)
+    bench = Bench(dut, delays)
+    capacity = 4096
+    stored = 0
+    group = 0
+
+    while stored < capacity + 100:
+        source = group % NUM_PORT
+        klass = (group // NUM_PORT) % NUM_CLASS
+        stamp = bench.time_ns
+        for _ in range(32):
+            item = bench.outcome(source, klass, random_dest(), stamp=stamp)
+            item.immediate = stored >= capacity
+            stored += 1
+            await bench.cycle(item)
+        for _ in range(8):
+            await bench.cycle()
+        group += 1
+
+    await finish(bench, dut, 13000)
+
+
+@cocotb.test()
+async def test_distinct_rate(dut):
+    """Held outcomes with a new due time every RATE_GAP cycles, spread over every source and class."""
+    random.seed(cocotb.RANDOM_SEED + 4)
+    delays = [500 + 700 * klass for klass in range(NUM_CLASS)]
+    await reset(dut, delays)
+    bench = Bench(dut, delays)
+
+    for cycle in range(8000):
+        item = None
+        if cycle % RATE_GAP == 0:
+            item = bench.outcome(random.randrange(NUM_PORT), random.randrange(NUM_CLASS), random_dest())
+        await bench.cycle(item)
+
+    released, worst = await finish(bench, dut, 3500)
+    assert released > 8000 // RATE_GAP
+
+
+@cocotb.test()
+async def test_append_at_take(dut):
+    """A second entry joins a fifo in every cycle around the take of its only entry."""
+    random.seed(cocotb.RANDOM_SEED + 5)
+    delays = [500] * NUM_CLASS
+    await reset(dut, delays)
+    bench = Bench(dut, delays)
+
+    for gap in range(24):
+        source = gap % NUM_PORT
+        klass = gap % NUM_CLASS
+        # the first entry arrives already inside the look-ahead, so it is
+        # taken a few cycles later
+        stamp = bench.time_ns - 300
+        await bench.cycle(bench.outcome(source, klass, 1 << (gap % NUM_PORT), stamp=stamp))
+        for _ in range(gap):
+            await bench.cycle()
+        await bench.cycle(bench.outcome(source, klass, 1 << ((gap + 7) % NUM_PORT), stamp=stamp + gap % 2))
+        for _ in range(300):
+            await bench.cycle()
+
+    released, worst = await finish(bench, dut, 100)
+    assert released == 48
