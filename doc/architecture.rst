@@ -218,3 +218,172 @@ After reset every unit with a sweep (buffer free list, table valid bits,
 route state, queues) raises its ``*_init_done`` when finished. ``cvy_csr``
 combines them into ``init_done`` and ``STATUS.INIT_DONE``. Until then the
 ingress holds every RX ready low, and table commands report busy.
+
+MAC unit ports
+~~~~~~~~~~~~~~
+
+``cvy_mac`` verifies secured CAN PDUs for ``cvy_sta``. It shares one AES-128
+pipeline of exactly 20 cycles among 20 lanes on a fixed calendar. Lane ``l``
+(0 to 19) serves channel ``l mod 5`` and may issue one block in every cycle
+whose count modulo 20 equals ``l``, counted from the release of reset, so
+each channel owns four lanes and the result of a block returns in the
+lane's next issue cycle, where it chains into the lane's next block. A
+lane takes a whole PDU: it reads the PDU's cells, forms the CMAC message
+(data ID, payload, full freshness value, padding) block by block, and
+issues one block per calendar turn. An Ethernet channel thus has at most
+0.2 blocks per cycle, and the CAN channel shares the same 0.2 among its 16
+buses.
+
+cvy_sta computes the freshness reference (its prediction) and sends it with
+the request. The unit reconstructs the full freshness value against that
+reference, checks the window and compares the MAC. A request is accepted
+only for PDUs of at most 64 bytes (two cells), which covers every CAN PDU.
+
+.. list-table:: Request from ``cvy_sta``
+   :header-rows: 1
+
+   * - signal
+     - width
+     - meaning
+   * - ``sta_mac_req_valid``
+     - 1
+     - request, sent only in a cycle where ``mac_req_room`` of its channel
+       is high
+   * - ``sta_mac_req_chan``
+     - 3
+     - ingress channel
+   * - ``sta_mac_req_tag``
+     - 9
+     - reorder entry, returned with the result
+   * - ``sta_mac_req_replay``
+     - 1
+     - the request repeats an earlier one with a new reference, returned
+       with the result
+   * - ``sta_mac_req_handle``
+     - 12
+     - first cell of the PDU
+   * - ``sta_mac_req_len``
+     - 11
+     - PDU data length in bytes, at most 64
+   * - ``sta_mac_req_mac_len``
+     - 5
+     - truncated MAC length in bytes, 3 to 16
+   * - ``sta_mac_req_fresh_len``
+     - 3
+     - truncated freshness length in bytes, 0 to 4
+   * - ``sta_mac_req_fresh_bits``
+     - 6
+     - freshness bits sent, 0 to 8 times the freshness length, in the low
+       bits of the freshness bytes (most significant byte first)
+   * - ``sta_mac_req_window``
+     - 32
+     - acceptance window
+   * - ``sta_mac_req_key_idx``
+     - 6
+     - key index
+   * - ``sta_mac_req_data_id``
+     - 16
+     - data ID
+   * - ``sta_mac_req_ref``
+     - 64
+     - freshness reference ``L``
+   * - ``mac_req_room``
+     - 5
+     - per channel, a lane is free
+
+A replay is an ordinary request on the same handle with the replay bit
+set, so the PDU's cells must stay allocated until its last result. Requests
+of one channel take lanes in arrival order, but their results can return in
+another order and are matched by tag.
+
+.. list-table:: Result to ``cvy_sta``, one per request, at most one per cycle
+   :header-rows: 1
+
+   * - signal
+     - width
+     - meaning
+   * - ``mac_res_valid``
+     - 1
+     - result, always accepted
+   * - ``mac_res_chan``, ``mac_res_tag``, ``mac_res_replay``
+     - 3, 9, 1
+     - as in the request
+   * - ``mac_res_pass``
+     - 1
+     - the leading MAC-length bytes of the tag equal the received MAC
+   * - ``mac_res_reason``
+     - 4
+     - ``RSN_NONE``, ``RSN_SHORT_SECURED``, ``RSN_INVALID_KEY``,
+       ``RSN_FRESHNESS`` or ``RSN_MAC``, in this order of precedence
+   * - ``mac_res_fresh``
+     - 64
+     - candidate ``V``, valid unless the reason is too short or invalid
+       key
+   * - ``mac_res_ref``
+     - 64
+     - reference used
+
+``V`` is the smallest value above the reference whose low bits equal the
+received bits (reference plus one when no bits are sent), computed modulo
+2^64. The window check passes when ``V - L`` does not exceed the window. The
+tag is compared over all 16 bytes under a mask, whatever the MAC length.
+A PDU shorter than its freshness and MAC bytes, or whose key index has
+never been loaded, is not read from the frame buffer and takes one
+calendar slot of its lane for its result.
+
+.. list-table:: Frame buffer read port
+   :header-rows: 1
+
+   * - signal
+     - width
+     - meaning
+   * - ``mac_rd_req_valid``, ``mac_rd_req_ready``
+     - 1, 1
+     - read request; the request does not change while it waits
+   * - ``mac_rd_req_cell``
+     - 12
+     - cell to read
+   * - ``mac_rd_req_tag``
+     - 6
+     - lane times two plus the cell's position in the PDU (0 or 1)
+   * - ``buf_mac_rsp_valid``, ``buf_mac_rsp_tag``
+     - 1, 6
+     - response with the request's tag, always accepted, in any order
+   * - ``buf_mac_rsp_data``, ``buf_mac_rsp_next``
+     - 256, 12
+     - the cell's 32 bytes (byte 0 in bits 7:0) and its link
+
+The second cell of a PDU is requested when the first returns, from its
+link, and goes ahead of first cells waiting for the port.
+
+.. list-table:: Key load from ``cvy_csr``
+   :header-rows: 1
+
+   * - signal
+     - width
+     - meaning
+   * - ``csr_key_valid``, ``mac_key_ready``
+     - 1, 1
+     - key load command; one command at a time
+   * - ``csr_key_index``
+     - 6
+     - key index
+   * - ``csr_key_value``
+     - 128
+     - AES-128 key, first key byte in bits 127:120
+   * - ``mac_key_done``
+     - 1
+     - one cycle when the key is stored
+
+A key load encrypts the zero block in a calendar slot that its lane leaves
+idle and stores ``K1`` beside the key. Keys cannot be read back. A lane
+copies its key and ``K1`` when it takes a request, so a request accepted in
+the cycle of ``mac_key_done`` or later uses the new key, and one accepted
+earlier uses the old key throughout. A key load can wait while every lane
+issues in every slot.
+
+With a read latency of 6 cycles and an idle unit, a 64-byte PDU (four or
+five blocks) on the CAN channel takes 106 to 147 cycles from request to
+result, depending on the calendar phase and the profile. With 64-byte PDUs
+queued on all five channels and a read latency of 4 to 10 cycles, each
+channel sustains about 0.15 blocks per cycle.

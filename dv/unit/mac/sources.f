@@ -1,0 +1,2 @@
+-f rtl/mac/mac.f
+-f rtl/mac/mac_chk.f

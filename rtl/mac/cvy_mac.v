@@ -1,0 +1,621 @@
+module cvy_mac (
+    clk,
+    rst_n,
+    sta_mac_req_valid,
+    sta_mac_req_chan,
+    sta_mac_req_tag,
+    sta_mac_req_replay,
+    sta_mac_req_handle,
+    sta_mac_req_len,
+    sta_mac_req_mac_len,
+    sta_mac_req_fresh_len,
+    sta_mac_req_fresh_bits,
+    sta_mac_req_window,
+    sta_mac_req_key_idx,
+    sta_mac_req_data_id,
+    sta_mac_req_ref,
+    mac_req_room,
+    mac_res_valid,
+    mac_res_chan,
+    mac_res_tag,
+    mac_res_replay,
+    mac_res_pass,
+    mac_res_reason,
+    mac_res_fresh,
+    mac_res_ref,
+    mac_rd_req_valid,
+    mac_rd_req_ready,
+    mac_rd_req_cell,
+    mac_rd_req_tag,
+    buf_mac_rsp_valid,
+    buf_mac_rsp_tag,
+    buf_mac_rsp_data,
+    buf_mac_rsp_next,
+    csr_key_valid,
+    csr_key_index,
+    csr_key_value,
+    mac_key_ready,
+    mac_key_done
+);
+
+  `include "cvy_defs.vh"
+
+  localparam BLOCK_W = 128;
+  localparam NUM_LANE = 20;
+  localparam LANE_W = 5;
+  localparam LANE_SPAN = 1 << LANE_W;
+  localparam CHAN_SPAN = 1 << CHAN_W;
+  localparam LANES_PER_CHAN = 4;
+  localparam NUM_KEY = 64;
+  localparam BLK_IDX_W = 3;
+  localparam OP_W = 2;
+  localparam OP_IDLE = 2'd0;
+  localparam OP_BLOCK = 2'd1;
+  localparam OP_ERROR = 2'd2;
+  localparam OP_LOAD = 2'd3;
+  localparam MAC_LEN_W = 5;
+  localparam FRESH_LEN_W = 3;
+  localparam FRESH_BITS_W = 6;
+  localparam WINDOW_W = 32;
+  localparam POS_W = 6;
+  localparam AES_TAG_W = LANE_W + 2;
+  localparam RES_W = TAG_W + 1 + REASON_W + MAC_LEN_W + BLOCK_W + 2 * FRESH_W + 1;
+  localparam INFO_W = TAG_W + 1 + REASON_W + DATA_ID_W + 2 * POS_W + FRESH_LEN_W + FRESH_BITS_W +
+      MAC_LEN_W + WINDOW_W + FRESH_W + 1;
+  localparam CALENDAR_LEAD = 7;
+
+  input wire clk;
+  input wire rst_n;
+  input wire sta_mac_req_valid;
+  input wire [CHAN_W-1:0] sta_mac_req_chan;
+  input wire [TAG_W-1:0] sta_mac_req_tag;
+  input wire sta_mac_req_replay;
+  input wire [CELL_IDX_W-1:0] sta_mac_req_handle;
+  input wire [LEN_W-1:0] sta_mac_req_len;
+  input wire [MAC_LEN_W-1:0] sta_mac_req_mac_len;
+  input wire [FRESH_LEN_W-1:0] sta_mac_req_fresh_len;
+  input wire [FRESH_BITS_W-1:0] sta_mac_req_fresh_bits;
+  input wire [WINDOW_W-1:0] sta_mac_req_window;
+  input wire [KEY_IDX_W-1:0] sta_mac_req_key_idx;
+  input wire [DATA_ID_W-1:0] sta_mac_req_data_id;
+  input wire [FRESH_W-1:0] sta_mac_req_ref;
+  output wire [NUM_CHAN-1:0] mac_req_room;
+  output wire mac_res_valid;
+  output wire [CHAN_W-1:0] mac_res_chan;
+  output wire [TAG_W-1:0] mac_res_tag;
+  output wire mac_res_replay;
+  output wire mac_res_pass;
+  output wire [REASON_W-1:0] mac_res_reason;
+  output wire [FRESH_W-1:0] mac_res_fresh;
+  output wire [FRESH_W-1:0] mac_res_ref;
+  output wire mac_rd_req_valid;
+  input wire mac_rd_req_ready;
+  output wire [CELL_IDX_W-1:0] mac_rd_req_cell;
+  output wire [RD_TAG_W-1:0] mac_rd_req_tag;
+  input wire buf_mac_rsp_valid;
+  input wire [RD_TAG_W-1:0] buf_mac_rsp_tag;
+  input wire [CELL_W-1:0] buf_mac_rsp_data;
+  input wire [CELL_IDX_W-1:0] buf_mac_rsp_next;
+  input wire csr_key_valid;
+  input wire [KEY_IDX_W-1:0] csr_key_index;
+  input wire [BLOCK_W-1:0] csr_key_value;
+  output wire mac_key_ready;
+  output reg mac_key_done;
+
+  function [BLOCK_W-1:0] double;
+    input [BLOCK_W-1:0] value;
+    begin
+      double = {value[BLOCK_W-2:0], 1'b0} ^ (value[BLOCK_W-1] ? 128'h87 : 128'h0);
+    end
+  endfunction
+
+  integer i;
+  genvar l;
+
+  // lane state
+  reg [NUM_LANE-1:0] lane_busy;
+  reg [NUM_LANE-1:0] lane_setup;
+  reg [NUM_LANE-1:0] lane_error;
+  reg [NUM_LANE-1:0] lane_two_cells;
+  reg [NUM_LANE-1:0] lane_cell0;
+  reg [NUM_LANE-1:0] lane_cell1;
+  reg [BLK_IDX_W-1:0] lane_block[0:NUM_LANE-1];
+  reg [BLK_IDX_W-1:0] lane_blocks[0:NUM_LANE-1];
+  wire [LANE_SPAN-1:0] lane_two_cells_span;
+
+  // request: lowest free lane of the channel
+  wire [CHAN_SPAN*LANES_PER_CHAN-1:0] chan_free;
+  wire [LANES_PER_CHAN-1:0] req_free;
+  wire [1:0] req_pick;
+  wire [LANE_W-1:0] req_lane;
+  wire req_accept;
+
+  generate
+    for (l = 0; l < NUM_CHAN; l = l + 1) begin : g_room
+      assign chan_free[l*LANES_PER_CHAN+:LANES_PER_CHAN] =
+          ~{lane_busy[l+15], lane_busy[l+10], lane_busy[l+5], lane_busy[l]};
+      assign mac_req_room[l] = |chan_free[l*LANES_PER_CHAN+:LANES_PER_CHAN];
+    end
+  endgenerate
+
+  assign chan_free[CHAN_SPAN*LANES_PER_CHAN-1:NUM_CHAN*LANES_PER_CHAN] = {((CHAN_SPAN - NUM_CHAN) * LANES_PER_CHAN) {1'b0}};
+  assign req_free = chan_free[sta_mac_req_chan*LANES_PER_CHAN+:LANES_PER_CHAN];
+  assign req_pick = req_free[0] ? 2'd0 : req_free[1] ? 2'd1 : req_free[2] ? 2'd2 : 2'd3;
+  assign req_lane = {2'b00, sta_mac_req_chan} + {req_pick, 2'b00} + {3'b000, req_pick};
+  assign req_accept = sta_mac_req_valid & |req_free;
+
+  // a1: lengths against the profile, key read
+  reg alloc_a1;
+  reg [LANE_W-1:0] lane_a1;
+  reg [TAG_W-1:0] tag_a1;
+  reg replay_a1;
+  reg [CELL_IDX_W-1:0] handle_a1;
+  reg [LEN_W-1:0] len_a1;
+  reg [MAC_LEN_W-1:0] mac_len_a1;
+  reg [FRESH_LEN_W-1:0] fresh_len_a1;
+  reg [FRESH_BITS_W-1:0] fresh_bits_a1;
+  reg [WINDOW_W-1:0] window_a1;
+  reg [KEY_IDX_W-1:0] key_idx_a1;
+  reg [DATA_ID_W-1:0] data_id_a1;
+  reg [FRESH_W-1:0] ref_a1;
+  reg [NUM_KEY-1:0] key_loaded;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_a1 <= 1'b0;
+    end else begin
+      alloc_a1 <= req_accept;
+    end
+  end
+
+  always @(posedge clk) begin
+    lane_a1       <= req_lane;
+    tag_a1        <= sta_mac_req_tag;
+    replay_a1     <= sta_mac_req_replay;
+    handle_a1     <= sta_mac_req_handle;
+    len_a1        <= sta_mac_req_len;
+    mac_len_a1    <= sta_mac_req_mac_len;
+    fresh_len_a1  <= sta_mac_req_fresh_len;
+    fresh_bits_a1 <= sta_mac_req_fresh_bits;
+    window_a1     <= sta_mac_req_window;
+    key_idx_a1    <= sta_mac_req_key_idx;
+    data_id_a1    <= sta_mac_req_data_id;
+    ref_a1        <= sta_mac_req_ref;
+  end
+
+  wire [LEN_W-1:0] trailer_a1;
+  wire [POS_W-1:0] payload_a1;
+  wire short_a1;
+
+  assign trailer_a1 = {{(LEN_W - MAC_LEN_W) {1'b0}}, mac_len_a1} + {{(LEN_W - FRESH_LEN_W) {1'b0}}, fresh_len_a1};
+  assign payload_a1 = len_a1[POS_W-1:0] - trailer_a1[POS_W-1:0];
+  assign short_a1 = (len_a1 < trailer_a1);
+
+  // a2: lane record written, first cell requested
+  reg alloc_a2;
+  reg [LANE_W-1:0] lane_a2;
+  reg [TAG_W-1:0] tag_a2;
+  reg replay_a2;
+  reg [CELL_IDX_W-1:0] handle_a2;
+  reg [REASON_W-1:0] reason_a2;
+  reg two_cells_a2;
+  reg [POS_W-1:0] payload_a2;
+  reg [POS_W-1:0] mac_pos_a2;
+  reg [MAC_LEN_W-1:0] mac_len_a2;
+  reg [FRESH_LEN_W-1:0] fresh_len_a2;
+  reg [FRESH_BITS_W-1:0] fresh_bits_a2;
+  reg [WINDOW_W-1:0] window_a2;
+  reg [DATA_ID_W-1:0] data_id_a2;
+  reg [FRESH_W-1:0] ref_a2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_a2 <= 1'b0;
+    end else begin
+      alloc_a2 <= alloc_a1;
+    end
+  end
+
+  always @(posedge clk) begin
+    lane_a2       <= lane_a1;
+    tag_a2        <= tag_a1;
+    replay_a2     <= replay_a1;
+    handle_a2     <= handle_a1;
+    two_cells_a2  <= (len_a1 > CELL_BYTES);
+    payload_a2    <= payload_a1;
+    mac_pos_a2    <= payload_a1 + {{(POS_W - FRESH_LEN_W) {1'b0}}, fresh_len_a1};
+    mac_len_a2    <= mac_len_a1;
+    fresh_len_a2  <= fresh_len_a1;
+    fresh_bits_a2 <= fresh_bits_a1;
+    window_a2     <= window_a1;
+    data_id_a2    <= data_id_a1;
+    ref_a2        <= ref_a1;
+    if (short_a1) begin
+      reason_a2 <= RSN_SHORT_SECURED;
+    end else if (!key_loaded[key_idx_a1]) begin
+      reason_a2 <= RSN_INVALID_KEY;
+    end else begin
+      reason_a2 <= RSN_NONE;
+    end
+  end
+
+  wire [POS_W:0] message_end_a2;
+  wire [BLK_IDX_W-1:0] blocks_a2;
+  wire complete_a2;
+  wire [INFO_W-1:0] info_wdata;
+  wire error_a2;
+
+  assign message_end_a2 = {1'b0, payload_a2} + 7'd10;
+  assign blocks_a2 = message_end_a2[POS_W:4] + {2'b00, |message_end_a2[3:0]};
+  assign complete_a2 = (message_end_a2[3:0] == 4'd0);
+  assign error_a2 = (reason_a2 != RSN_NONE);
+  assign info_wdata = {
+    tag_a2,
+    replay_a2,
+    reason_a2,
+    data_id_a2,
+    payload_a2,
+    mac_pos_a2,
+    fresh_len_a2,
+    fresh_bits_a2,
+    mac_len_a2,
+    window_a2,
+    ref_a2,
+    complete_a2
+  };
+
+  // key memory, key beside its first subkey
+  wire [2*BLOCK_W-1:0] key_entry_a2;
+  reg key_wr_en;
+  reg [KEY_IDX_W-1:0] key_wr_index;
+  reg [2*BLOCK_W-1:0] key_wr_data;
+
+  cvy_ram_tp #(
+      .DEPTH(NUM_KEY),
+      .WIDTH(2 * BLOCK_W)
+  ) u_keys (
+      .clk(clk),
+      .rd_en(alloc_a1),
+      .rd_addr(key_idx_a1),
+      .rd_data(key_entry_a2),
+      .wr_en(key_wr_en),
+      .wr_addr(key_wr_index),
+      .wr_data(key_wr_data)
+  );
+
+  // lane records and keys, latched at allocation
+  wire [LANE_W-1:0] lane_s1;
+  wire [INFO_W-1:0] info_s2;
+  wire [LANE_W-1:0] key_rd_lane_s6;
+  wire [2*BLOCK_W-1:0] lane_key_s7;
+
+  cvy_ram_tp #(
+      .DEPTH(NUM_LANE),
+      .WIDTH(INFO_W)
+  ) u_info (
+      .clk(clk),
+      .rd_en(1'b1),
+      .rd_addr(lane_s1),
+      .rd_data(info_s2),
+      .wr_en(alloc_a2),
+      .wr_addr(lane_a2),
+      .wr_data(info_wdata)
+  );
+
+  cvy_ram_tp #(
+      .DEPTH(NUM_LANE),
+      .WIDTH(2 * BLOCK_W)
+  ) u_lane_keys (
+      .clk(clk),
+      .rd_en(1'b1),
+      .rd_addr(key_rd_lane_s6),
+      .rd_data(lane_key_s7),
+      .wr_en(alloc_a2),
+      .wr_addr(lane_a2),
+      .wr_data(key_entry_a2)
+  );
+
+  // cell fetch
+  wire [CELL_W-1:0] cell0_s2;
+  wire [CELL_W-1:0] cell1_s2;
+  wire arrive_valid;
+  wire [LANE_W-1:0] arrive_lane;
+  wire arrive_second;
+
+  cvy_mac_fetch u_fetch (
+      .clk(clk),
+      .rst_n(rst_n),
+      .first_valid(alloc_a2 & ~error_a2),
+      .first_cell(handle_a2),
+      .first_lane(lane_a2),
+      .lane_two_cells(lane_two_cells_span),
+      .rd_lane_s1(lane_s1),
+      .cell0_s2(cell0_s2),
+      .cell1_s2(cell1_s2),
+      .arrive_valid(arrive_valid),
+      .arrive_lane(arrive_lane),
+      .arrive_second(arrive_second),
+      .mac_rd_req_valid(mac_rd_req_valid),
+      .mac_rd_req_ready(mac_rd_req_ready),
+      .mac_rd_req_cell(mac_rd_req_cell),
+      .mac_rd_req_tag(mac_rd_req_tag),
+      .buf_mac_rsp_valid(buf_mac_rsp_valid),
+      .buf_mac_rsp_tag(buf_mac_rsp_tag),
+      .buf_mac_rsp_data(buf_mac_rsp_data),
+      .buf_mac_rsp_next(buf_mac_rsp_next)
+  );
+
+  // calendar: the lane at s1 issues CALENDAR_LEAD cycles later
+  reg [LANE_W-1:0] calendar;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      calendar <= CALENDAR_LEAD;
+    end else if (calendar == NUM_LANE - 1) begin
+      calendar <= {LANE_W{1'b0}};
+    end else begin
+      calendar <= calendar + 1'b1;
+    end
+  end
+
+  assign lane_s1 = calendar;
+
+  // key load command, issued in a slot its lane leaves idle
+  reg key_pending;
+  reg key_in_flight;
+  reg [KEY_IDX_W-1:0] key_index;
+  reg [BLOCK_W-1:0] key_value;
+
+  assign mac_key_ready = ~key_pending & ~key_in_flight;
+
+  // s1: what the lane does in this slot
+  wire ready_s1;
+  wire [BLK_IDX_W-1:0] block_s1;
+  wire last_s1;
+  reg [OP_W-1:0] op_s1;
+
+  wire error_s1;
+
+  // lane state, padded to a power of two for the slot's lane index
+  wire [LANE_SPAN-1:0] lane_ready;
+  wire [LANE_SPAN-1:0] lane_error_span;
+  wire [LANE_SPAN*BLK_IDX_W-1:0] lane_block_span;
+  wire [LANE_SPAN*BLK_IDX_W-1:0] lane_final_span;
+
+  generate
+    for (l = 0; l < LANE_SPAN; l = l + 1) begin : g_lane_span
+      if (l < NUM_LANE) begin : g_lane
+        assign lane_ready[l] = lane_busy[l] & lane_setup[l] &
+            (lane_error[l] | (lane_cell0[l] & (lane_cell1[l] | ~lane_two_cells[l])));
+        assign lane_error_span[l] = lane_error[l];
+        assign lane_two_cells_span[l] = lane_two_cells[l];
+        assign lane_block_span[l*BLK_IDX_W+:BLK_IDX_W] = lane_block[l];
+        assign lane_final_span[l*BLK_IDX_W+:BLK_IDX_W] = lane_blocks[l] - 1'b1;
+      end else begin : g_pad
+        assign lane_ready[l] = 1'b0;
+        assign lane_error_span[l] = 1'b0;
+        assign lane_two_cells_span[l] = 1'b0;
+        assign lane_block_span[l*BLK_IDX_W+:BLK_IDX_W] = {BLK_IDX_W{1'b0}};
+        assign lane_final_span[l*BLK_IDX_W+:BLK_IDX_W] = {BLK_IDX_W{1'b0}};
+      end
+    end
+  endgenerate
+
+  assign ready_s1 = lane_ready[lane_s1];
+  assign error_s1 = lane_error_span[lane_s1];
+  assign block_s1 = lane_block_span[lane_s1*BLK_IDX_W+:BLK_IDX_W];
+  assign last_s1  = (block_s1 == lane_final_span[lane_s1*BLK_IDX_W+:BLK_IDX_W]);
+
+  always @(*) begin
+    if (ready_s1 & error_s1) begin
+      op_s1 = OP_ERROR;
+    end else if (ready_s1) begin
+      op_s1 = OP_BLOCK;
+    end else if (key_pending) begin
+      op_s1 = OP_LOAD;
+    end else begin
+      op_s1 = OP_IDLE;
+    end
+  end
+
+  // a lane is given up only after its last block has read the lane key at s6
+  reg [6:2] release_pipe;
+  wire release_s6;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_pipe <= 5'b00000;
+    end else begin
+      release_pipe <= {release_pipe[5:2], (op_s1 == OP_ERROR) | ((op_s1 == OP_BLOCK) & last_s1)};
+    end
+  end
+
+  assign release_s6 = release_pipe[6];
+
+  // lane state updates: allocation, arrival, slot
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_busy <= {NUM_LANE{1'b0}};
+      lane_setup <= {NUM_LANE{1'b0}};
+      lane_error <= {NUM_LANE{1'b0}};
+      lane_two_cells <= {NUM_LANE{1'b0}};
+      lane_cell0 <= {NUM_LANE{1'b0}};
+      lane_cell1 <= {NUM_LANE{1'b0}};
+      for (i = 0; i < NUM_LANE; i = i + 1) begin
+        lane_block[i]  <= {BLK_IDX_W{1'b0}};
+        lane_blocks[i] <= {BLK_IDX_W{1'b0}};
+      end
+    end else begin
+      if (release_s6) begin
+        lane_busy[key_rd_lane_s6] <= 1'b0;
+      end
+      if (op_s1 == OP_BLOCK) begin
+        lane_block[lane_s1] <= block_s1 + 1'b1;
+      end
+      if (req_accept) begin
+        lane_busy[req_lane]  <= 1'b1;
+        lane_setup[req_lane] <= 1'b0;
+        lane_cell0[req_lane] <= 1'b0;
+        lane_cell1[req_lane] <= 1'b0;
+      end
+      if (alloc_a2) begin
+        lane_setup[lane_a2] <= 1'b1;
+        lane_error[lane_a2] <= error_a2;
+        lane_two_cells[lane_a2] <= two_cells_a2;
+        lane_block[lane_a2] <= {BLK_IDX_W{1'b0}};
+        lane_blocks[lane_a2] <= blocks_a2;
+      end
+      if (arrive_valid & ~arrive_second) begin
+        lane_cell0[arrive_lane] <= 1'b1;
+      end
+      if (arrive_valid & arrive_second) begin
+        lane_cell1[arrive_lane] <= 1'b1;
+      end
+    end
+  end
+
+  // slot pipeline and cipher
+  wire [TAG_W-1:0] info_tag_s2;
+  wire info_replay_s2;
+  wire [REASON_W-1:0] info_reason_s2;
+  wire [DATA_ID_W-1:0] info_data_id_s2;
+  wire [POS_W-1:0] info_payload_len_s2;
+  wire [POS_W-1:0] info_mac_pos_s2;
+  wire [FRESH_LEN_W-1:0] info_fresh_len_s2;
+  wire [FRESH_BITS_W-1:0] info_fresh_bits_s2;
+  wire [MAC_LEN_W-1:0] info_mac_len_s2;
+  wire [WINDOW_W-1:0] info_window_s2;
+  wire [FRESH_W-1:0] info_ref_s2;
+  wire info_complete_s2;
+  wire aes_in_valid;
+  wire [BLOCK_W-1:0] aes_in_block;
+  wire [BLOCK_W-1:0] aes_in_key;
+  wire [AES_TAG_W-1:0] aes_in_tag;
+  wire aes_out_valid;
+  wire [BLOCK_W-1:0] aes_out_block;
+  wire [AES_TAG_W-1:0] aes_out_tag;
+  wire res_wr_en;
+  wire [LANE_W-1:0] res_wr_lane;
+  wire [RES_W-1:0] res_wr_data;
+
+  assign {
+    info_tag_s2,
+    info_replay_s2,
+    info_reason_s2,
+    info_data_id_s2,
+    info_payload_len_s2,
+    info_mac_pos_s2,
+    info_fresh_len_s2,
+    info_fresh_bits_s2,
+    info_mac_len_s2,
+    info_window_s2,
+    info_ref_s2,
+    info_complete_s2
+  } = info_s2;
+
+  cvy_mac_slot u_slot (
+      .clk(clk),
+      .rst_n(rst_n),
+      .op_s1(op_s1),
+      .lane_s1(lane_s1),
+      .block_s1(block_s1),
+      .last_s1(last_s1),
+      .info_tag_s2(info_tag_s2),
+      .info_replay_s2(info_replay_s2),
+      .info_reason_s2(info_reason_s2),
+      .info_data_id_s2(info_data_id_s2),
+      .info_payload_len_s2(info_payload_len_s2),
+      .info_mac_pos_s2(info_mac_pos_s2),
+      .info_fresh_len_s2(info_fresh_len_s2),
+      .info_fresh_bits_s2(info_fresh_bits_s2),
+      .info_mac_len_s2(info_mac_len_s2),
+      .info_window_s2(info_window_s2),
+      .info_ref_s2(info_ref_s2),
+      .info_complete_s2(info_complete_s2),
+      .data_s2({cell1_s2, cell0_s2}),
+      .key_rd_lane_s6(key_rd_lane_s6),
+      .lane_key_s7(lane_key_s7),
+      .load_key(key_value),
+      .chain_block(aes_out_block),
+      .aes_in_valid(aes_in_valid),
+      .aes_in_block(aes_in_block),
+      .aes_in_key(aes_in_key),
+      .aes_in_tag(aes_in_tag),
+      .res_wr_en(res_wr_en),
+      .res_wr_lane(res_wr_lane),
+      .res_wr_data(res_wr_data)
+  );
+
+  cvy_mac_aes #(
+      .TAG_W(AES_TAG_W)
+  ) u_aes (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(aes_in_valid),
+      .in_block(aes_in_block),
+      .in_key(aes_in_key),
+      .in_tag(aes_in_tag),
+      .out_valid(aes_out_valid),
+      .out_block(aes_out_block),
+      .out_tag(aes_out_tag)
+  );
+
+  // key load: zero block out, subkey stored beside the key
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      key_pending <= 1'b0;
+      key_in_flight <= 1'b0;
+      key_wr_en <= 1'b0;
+      mac_key_done <= 1'b0;
+      key_loaded <= {NUM_KEY{1'b0}};
+    end else begin
+      key_wr_en <= 1'b0;
+      mac_key_done <= 1'b0;
+      if (csr_key_valid & mac_key_ready) begin
+        key_pending <= 1'b1;
+      end
+      if (op_s1 == OP_LOAD) begin
+        key_pending   <= 1'b0;
+        key_in_flight <= 1'b1;
+      end
+      if (aes_out_valid & aes_out_tag[LANE_W+1]) begin
+        key_wr_en <= 1'b1;
+      end
+      if (key_wr_en) begin
+        key_in_flight <= 1'b0;
+        key_loaded[key_index] <= 1'b1;
+        mac_key_done <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (csr_key_valid & mac_key_ready) begin
+      key_index <= csr_key_index;
+      key_value <= csr_key_value;
+    end
+    key_wr_index <= key_index;
+    key_wr_data  <= {key_value, double(aes_out_block)};
+  end
+
+  // results
+  cvy_mac_check u_check (
+      .clk(clk),
+      .rst_n(rst_n),
+      .aes_out_valid(aes_out_valid),
+      .aes_out_block(aes_out_block),
+      .aes_out_tag(aes_out_tag),
+      .res_wr_en(res_wr_en),
+      .res_wr_lane(res_wr_lane),
+      .res_wr_data(res_wr_data),
+      .mac_res_valid(mac_res_valid),
+      .mac_res_chan(mac_res_chan),
+      .mac_res_tag(mac_res_tag),
+      .mac_res_replay(mac_res_replay),
+      .mac_res_pass(mac_res_pass),
+      .mac_res_reason(mac_res_reason),
+      .mac_res_fresh(mac_res_fresh),
+      .mac_res_ref(mac_res_ref)
+  );
+
+endmodule

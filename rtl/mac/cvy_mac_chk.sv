@@ -1,0 +1,188 @@
+module cvy_mac_chk (
+    clk,
+    rst_n,
+    sta_mac_req_valid,
+    sta_mac_req_chan,
+    sta_mac_req_len,
+    sta_mac_req_mac_len,
+    sta_mac_req_fresh_len,
+    sta_mac_req_fresh_bits,
+    mac_req_room,
+    mac_res_valid,
+    mac_rd_req_valid,
+    mac_rd_req_ready,
+    mac_rd_req_cell,
+    mac_rd_req_tag,
+    buf_mac_rsp_valid,
+    buf_mac_rsp_tag,
+    csr_key_valid,
+    mac_key_ready,
+    mac_key_done,
+    aes_in_valid,
+    aes_in_tag,
+    aes_out_valid,
+    aes_out_tag,
+    op_s1,
+    lane_s1,
+    block_s1
+);
+
+  localparam NUM_CHAN = 5;
+  localparam NUM_LANE = 20;
+  localparam LANE_W = 5;
+  localparam AES_TAG_W = 7;
+  localparam MAX_LEN = 64;
+
+  input logic clk;
+  input logic rst_n;
+  input logic sta_mac_req_valid;
+  input logic [2:0] sta_mac_req_chan;
+  input logic [10:0] sta_mac_req_len;
+  input logic [4:0] sta_mac_req_mac_len;
+  input logic [2:0] sta_mac_req_fresh_len;
+  input logic [5:0] sta_mac_req_fresh_bits;
+  input logic [NUM_CHAN-1:0] mac_req_room;
+  input logic mac_res_valid;
+  input logic mac_rd_req_valid;
+  input logic mac_rd_req_ready;
+  input logic [11:0] mac_rd_req_cell;
+  input logic [5:0] mac_rd_req_tag;
+  input logic buf_mac_rsp_valid;
+  input logic [5:0] buf_mac_rsp_tag;
+  input logic csr_key_valid;
+  input logic mac_key_ready;
+  input logic mac_key_done;
+  input logic aes_in_valid;
+  input logic [AES_TAG_W-1:0] aes_in_tag;
+  input logic aes_out_valid;
+  input logic [AES_TAG_W-1:0] aes_out_tag;
+  input logic [1:0] op_s1;
+  input logic [LANE_W-1:0] lane_s1;
+  input logic [2:0] block_s1;
+
+  localparam OP_BLOCK = 2'd1;
+
+  // cycles since reset, modulo the calendar
+  logic [LANE_W-1:0] cycle;
+  // lanes whose block issued now is a continuation
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle <= '0;
+    end else begin
+      cycle <= (cycle == NUM_LANE - 1) ? '0 : cycle + 1'b1;
+    end
+  end
+
+  logic continuation_s1;
+  logic [6:0] continuation_pipe;
+
+  assign continuation_s1 = (op_s1 == OP_BLOCK) && (block_s1 != 3'd0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      continuation_pipe <= '0;
+    end else begin
+      continuation_pipe <= {continuation_pipe[5:0], continuation_s1};
+    end
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // strobes known
+  a_req_known :
+  assert property (!$isunknown(sta_mac_req_valid))
+  else $error("sta_mac_req_valid unknown");
+
+  a_rsp_known :
+  assert property (!$isunknown(buf_mac_rsp_valid))
+  else $error("buf_mac_rsp_valid unknown");
+
+  a_res_known :
+  assert property (!$isunknown(mac_res_valid))
+  else $error("mac_res_valid unknown");
+
+  a_rd_known :
+  assert property (!$isunknown(mac_rd_req_valid))
+  else $error("mac_rd_req_valid unknown");
+
+  a_key_known :
+  assert property (!$isunknown({csr_key_valid, mac_key_ready, mac_key_done}))
+  else $error("key command strobe unknown");
+
+  // requester rules
+  a_req_room :
+  assert property (sta_mac_req_valid |-> mac_req_room[sta_mac_req_chan])
+  else $error("request on channel %0d without room", $sampled(sta_mac_req_chan));
+
+  a_req_chan :
+  assert property (sta_mac_req_valid |-> sta_mac_req_chan < NUM_CHAN)
+  else $error("request channel %0d", $sampled(sta_mac_req_chan));
+
+  a_req_len :
+  assert property (sta_mac_req_valid |-> sta_mac_req_len <= MAX_LEN)
+  else $error("request length %0d above two cells", $sampled(sta_mac_req_len));
+
+  a_req_profile :
+  assert property (sta_mac_req_valid |-> sta_mac_req_mac_len inside {[3 : 16]} &&
+                   sta_mac_req_fresh_len <= 4 && sta_mac_req_fresh_bits <= 8 * sta_mac_req_fresh_len)
+  else $error("request profile out of range");
+
+  // read port
+  a_rd_stable :
+  assert property (mac_rd_req_valid && !mac_rd_req_ready |=> mac_rd_req_valid && $stable(
+      {mac_rd_req_cell, mac_rd_req_tag}
+  ))
+  else $error("read request changed before it was taken");
+
+  a_rd_tag :
+  assert property (mac_rd_req_valid |-> mac_rd_req_tag[5:1] < NUM_LANE)
+  else $error("read tag %0d names no lane", $sampled(mac_rd_req_tag));
+
+  a_rsp_tag :
+  assert property (buf_mac_rsp_valid |-> buf_mac_rsp_tag[5:1] < NUM_LANE)
+  else $error("response tag %0d names no lane", $sampled(buf_mac_rsp_tag));
+
+  // calendar: a lane issues only in its own cycle
+  a_calendar :
+  assert property (aes_in_valid |-> aes_in_tag[LANE_W-1:0] == cycle)
+  else
+    $error(
+        "lane %0d issued in cycle %0d of the calendar",
+        $sampled(
+            aes_in_tag[LANE_W-1:0]
+        ),
+        $sampled(
+            cycle
+        )
+    );
+
+  a_calendar_source :
+  assert property (lane_s1 == ((cycle + 7) % NUM_LANE))
+  else $error("slot pipeline out of step with the calendar");
+
+  // a key load never ends a lane's PDU
+  a_load_tag :
+  assert property (aes_in_valid |-> !(aes_in_tag[LANE_W+1] && aes_in_tag[LANE_W]))
+  else $error("key load tagged as the last block of lane %0d", $sampled(aes_in_tag[LANE_W-1:0]));
+
+  // a continuation block meets its lane's previous result
+  a_chain :
+  assert property (continuation_pipe[6] |-> aes_in_valid && aes_out_valid &&
+                   aes_out_tag[LANE_W-1:0] == aes_in_tag[LANE_W-1:0] && aes_out_tag[LANE_W+1:LANE_W] == 2'b00)
+  else
+    $error(
+        "continuation block of lane %0d without its chain value", $sampled(aes_in_tag[LANE_W-1:0])
+    );
+
+  // key command
+  a_key_one :
+  assert property (mac_key_done |-> !mac_key_ready || $past(!mac_key_ready))
+  else $error("key done without a command");
+
+endmodule
+
+bind cvy_mac cvy_mac_chk u_cvy_mac_chk (.*);
