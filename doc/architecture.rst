@@ -206,10 +206,16 @@ decrements the reference count once and is reported on ``egr_drop_valid``.
 ``cvy_egr`` reads cells and descriptors through ``egr_rd_*`` and
 ``egr_desc_rd_*``. Each request carries a tag that returns with its
 response, and responses come back in request order. Each destination
-decrements the reference count once on ``egr_ref_dec_*`` when it has sent
-the frame or dropped it. A PDU packed into a tunnel frame is decremented when
-that tunnel frame has been sent or dropped. The cells return to the free
-list when the count reaches zero.
+decrements the reference count once, when it has sent the frame or dropped
+it. A PDU packed into a tunnel frame is decremented when that tunnel frame
+has been sent or dropped. All destinations share ``egr_ref_dec_*``, which
+carries a handle and a count from 1 to 20 (``egr_ref_dec_count``), and the
+buffer subtracts the count in one step. In each cycle ``cvy_egr`` takes one
+destination's pending decrement together with every other destination's
+pending decrement of the same handle, so a frame that many full queues drop
+at once costs one transfer. A destination whose pending handle has already
+been decremented by others is taken first, so that it falls back in step
+with them. The cells return to the free list when the count reaches zero.
 
 Initialization
 ~~~~~~~~~~~~~~

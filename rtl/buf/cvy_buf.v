@@ -24,6 +24,7 @@ module cvy_buf (
     egr_ref_dec_valid,
     egr_ref_dec_ready,
     egr_ref_dec_handle,
+    egr_ref_dec_count,
     egr_rd_req_valid,
     egr_rd_req_ready,
     egr_rd_req_cell,
@@ -68,6 +69,7 @@ module cvy_buf (
   input wire egr_ref_dec_valid;
   output wire egr_ref_dec_ready;
   input wire [CELL_IDX_W-1:0] egr_ref_dec_handle;
+  input wire [PORT_W-1:0] egr_ref_dec_count;
   input wire egr_rd_req_valid;
   output wire egr_rd_req_ready;
   input wire [CELL_IDX_W-1:0] egr_rd_req_cell;
@@ -143,6 +145,7 @@ module cvy_buf (
       .egr_ref_dec_valid(egr_ref_dec_valid),
       .egr_ref_dec_ready(egr_ref_dec_ready),
       .egr_ref_dec_handle(egr_ref_dec_handle),
+      .egr_ref_dec_count(egr_ref_dec_count),
       .req_valid(req_valid),
       .req_handle(req_handle),
       .req_ncell(req_ncell)

@@ -20,6 +20,7 @@ module cvy_buf_chk (
     egr_ref_dec_valid,
     egr_ref_dec_ready,
     egr_ref_dec_handle,
+    egr_ref_dec_count,
     egr_rd_req_valid,
     egr_rd_req_ready,
     egr_rd_req_cell,
@@ -56,6 +57,7 @@ module cvy_buf_chk (
   input logic egr_ref_dec_valid;
   input logic egr_ref_dec_ready;
   input logic [CELL_IDX_W-1:0] egr_ref_dec_handle;
+  input logic [PORT_W-1:0] egr_ref_dec_count;
   input logic egr_rd_req_valid;
   input logic egr_rd_req_ready;
   input logic [CELL_IDX_W-1:0] egr_rd_req_cell;
@@ -94,7 +96,7 @@ module cvy_buf_chk (
 
   a_ref_dec_hold :
   assert property (egr_ref_dec_valid && !egr_ref_dec_ready |=> egr_ref_dec_valid && $stable(
-      egr_ref_dec_handle
+      {egr_ref_dec_handle, egr_ref_dec_count}
   ))
   else $error("reference decrement changed while waiting");
 
@@ -114,6 +116,10 @@ module cvy_buf_chk (
   a_ref_count_range :
   assert property (sta_ref_valid |-> sta_ref_count <= NUM_PORT)
   else $error("reference count %0d above %0d", sta_ref_count, NUM_PORT);
+
+  a_dec_count_range :
+  assert property (egr_ref_dec_valid |-> egr_ref_dec_count != 0 && egr_ref_dec_count <= NUM_PORT)
+  else $error("reference decrement by %0d", $sampled(egr_ref_dec_count));
 
   a_desc_len_range :
   assert property (ing_desc_wr_valid |-> ing_desc_wr_len <= MAX_LEN)

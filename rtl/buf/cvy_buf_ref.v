@@ -14,6 +14,7 @@ module cvy_buf_ref (
     egr_ref_dec_valid,
     egr_ref_dec_ready,
     egr_ref_dec_handle,
+    egr_ref_dec_count,
     req_valid,
     req_handle,
     req_ncell
@@ -23,6 +24,7 @@ module cvy_buf_ref (
 
   localparam COUNT_W = PORT_W;
   localparam ABORT_W = NCELL_W + CELL_IDX_W;
+  localparam DEC_W = COUNT_W + CELL_IDX_W;
   localparam CELL_SHIFT = $clog2(CELL_BYTES);
 
   input wire clk;
@@ -40,6 +42,7 @@ module cvy_buf_ref (
   input wire egr_ref_dec_valid;
   output wire egr_ref_dec_ready;
   input wire [CELL_IDX_W-1:0] egr_ref_dec_handle;
+  input wire [COUNT_W-1:0] egr_ref_dec_count;
   output wire req_valid;
   output wire [CELL_IDX_W-1:0] req_handle;
   output wire [NCELL_W-1:0] req_ncell;
@@ -60,7 +63,9 @@ module cvy_buf_ref (
   reg [CELL_IDX_W-1:0] set_handle_s0;
   reg [COUNT_W-1:0] set_count_s0;
   wire dec_valid;
+  wire [DEC_W-1:0] dec_data;
   wire [CELL_IDX_W-1:0] dec_handle;
+  wire [COUNT_W-1:0] dec_count;
   wire dec_pop;
   wire op_valid_s1;
   wire [CELL_IDX_W-1:0] op_handle_s1;
@@ -70,6 +75,7 @@ module cvy_buf_ref (
   reg op_set_s2;
   reg [CELL_IDX_W-1:0] op_handle_s2;
   reg [COUNT_W-1:0] set_count_s2;
+  reg [COUNT_W-1:0] dec_count_s2;
   wire [COUNT_W-1:0] count_rd_s2;
   wire [NCELL_W-1:0] ncell_rd_s2;
   wire fwd3_s2;
@@ -145,17 +151,20 @@ module cvy_buf_ref (
   end
 
   cvy_buf_skid #(
-      .WIDTH(CELL_IDX_W)
+      .WIDTH(DEC_W)
   ) u_dec_skid (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(egr_ref_dec_valid),
       .in_ready(egr_ref_dec_ready),
-      .in_data(egr_ref_dec_handle),
+      .in_data({egr_ref_dec_count, egr_ref_dec_handle}),
       .out_valid(dec_valid),
       .out_ready(dec_pop),
-      .out_data(dec_handle)
+      .out_data(dec_data)
   );
+
+  assign dec_count = dec_data[CELL_IDX_W+:COUNT_W];
+  assign dec_handle = dec_data[CELL_IDX_W-1:0];
 
   assign dec_pop = ~set_valid_s0;
   assign op_valid_s1 = set_valid_s0 | dec_valid;
@@ -192,6 +201,7 @@ module cvy_buf_ref (
     op_set_s2 <= set_valid_s0;
     op_handle_s2 <= op_handle_s1;
     set_count_s2 <= set_count_s0;
+    dec_count_s2 <= dec_count;
     op_handle_s3 <= op_handle_s2;
     new_count_s3 <= new_count_s2;
     ncell_s3 <= ncell_s2;
@@ -204,7 +214,7 @@ module cvy_buf_ref (
   assign fwd3_s2 = op_valid_s3 && (op_handle_s3 == op_handle_s2);
   assign fwd4_s2 = op_valid_s4 && (op_handle_s4 == op_handle_s2);
   assign old_count_s2 = fwd3_s2 ? new_count_s3 : fwd4_s2 ? new_count_s4 : count_rd_s2;
-  assign new_count_s2 = op_set_s2 ? set_count_s2 : old_count_s2 - 1'b1;
+  assign new_count_s2 = op_set_s2 ? set_count_s2 : old_count_s2 - dec_count_s2;
 
   // a descriptor written in the cycle of the read is not in it yet
   assign ncell_s2 = (desc_valid_s2 && (desc_handle_s2 == op_handle_s2)) ? desc_ncell_s2 : ncell_rd_s2;

@@ -41,6 +41,7 @@ module cvy_egr (
     egr_ref_dec_valid,
     egr_ref_dec_ready,
     egr_ref_dec_handle,
+    egr_ref_dec_count,
     egr_drop_valid,
     egr_sent_valid,
     eth_tx_tdata,
@@ -109,6 +110,7 @@ module cvy_egr (
   output wire egr_ref_dec_valid;
   input wire egr_ref_dec_ready;
   output wire [CELL_IDX_W-1:0] egr_ref_dec_handle;
+  output wire [PORT_W-1:0] egr_ref_dec_count;
   output wire [NUM_PORT-1:0] egr_drop_valid;
   output wire [NUM_PORT-1:0] egr_sent_valid;
   output wire [NUM_ETH*BEAT_W-1:0] eth_tx_tdata;
@@ -141,7 +143,6 @@ module cvy_egr (
   wire [NUM_REQ*CELL_IDX_W-1:0] dec_handle;
   wire [REQ_IDX_W-1:0] rd_index;
   wire [REQ_IDX_W-1:0] desc_index;
-  wire [REQ_IDX_W-1:0] unused_dec_index;
 
   // responses, registered once and fanned out by tag
   reg rd_rsp_valid_s1;
@@ -204,21 +205,19 @@ module cvy_egr (
 
   assign egr_desc_rd_tag = {{(RD_TAG_W - REQ_IDX_W) {1'b0}}, desc_index};
 
-  // reference decrements
-  cvy_egr_rdarb #(
-      .NUM(NUM_REQ),
-      .WIDTH(CELL_IDX_W),
-      .INDEX_W(REQ_IDX_W)
-  ) u_dec_arb (
+  // reference decrements, merged per handle
+  cvy_egr_decmerge #(
+      .NUM(NUM_REQ)
+  ) u_dec_merge (
       .clk(clk),
       .rst_n(rst_n),
       .req_valid(dec_valid),
       .req_ready(dec_ready),
-      .req_data(dec_handle),
+      .req_handle(dec_handle),
       .out_valid(egr_ref_dec_valid),
       .out_ready(egr_ref_dec_ready),
-      .out_data(egr_ref_dec_handle),
-      .out_index(unused_dec_index)
+      .out_handle(egr_ref_dec_handle),
+      .out_count(egr_ref_dec_count)
   );
 
   always @(posedge clk or negedge rst_n) begin

@@ -47,8 +47,14 @@ module cvy_egr_eth_out_chk (
       tx_tuser
   ));
 
+  // a reset held from time zero has had no edge yet, so the flops only clear
+  // at the first clock edge; check from the second cycle of reset on
+  reg reset_held;
+  initial reset_held = 1'b0;
+  always @(posedge clk) reset_held <= !rst_n;
+
   a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !tx_tvalid);
+  assert property (@(posedge clk) !rst_n && reset_held |-> !tx_tvalid);
 
   // keep: full beats, then a last beat filled from byte 0
   a_keep_full :

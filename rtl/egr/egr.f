@@ -13,4 +13,5 @@ rtl/egr/cvy_egr_eth_out.v
 rtl/egr/cvy_egr_eth_dec.v
 rtl/egr/cvy_egr_eth.v
 rtl/egr/cvy_egr_rdarb.v
+rtl/egr/cvy_egr_decmerge.v
 rtl/egr/cvy_egr.v

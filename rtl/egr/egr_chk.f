@@ -10,3 +10,4 @@ rtl/egr/cvy_egr_eth_out_chk.sv
 rtl/egr/cvy_egr_eth_queue_chk.sv
 rtl/egr/cvy_egr_pack_chk.sv
 rtl/egr/cvy_egr_rdarb_chk.sv
+rtl/egr/cvy_egr_decmerge_chk.sv

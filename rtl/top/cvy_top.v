@@ -337,6 +337,7 @@ module cvy_top (
   wire egr_ref_dec_valid;
   wire egr_ref_dec_ready;
   wire [CELL_IDX_W-1:0] egr_ref_dec_handle;
+  wire [PORT_W-1:0] egr_ref_dec_count;
   wire [NUM_PORT-1:0] egr_drop_valid;
   wire [NUM_PORT-1:0] egr_sent_valid;
 
@@ -465,6 +466,7 @@ module cvy_top (
       .egr_ref_dec_valid(egr_ref_dec_valid),
       .egr_ref_dec_ready(egr_ref_dec_ready),
       .egr_ref_dec_handle(egr_ref_dec_handle),
+      .egr_ref_dec_count(egr_ref_dec_count),
       .egr_rd_req_valid(egr_rd_req_valid),
       .egr_rd_req_ready(egr_rd_req_ready),
       .egr_rd_req_cell(egr_rd_req_cell),
@@ -622,6 +624,7 @@ module cvy_top (
       .egr_ref_dec_valid(egr_ref_dec_valid),
       .egr_ref_dec_ready(egr_ref_dec_ready),
       .egr_ref_dec_handle(egr_ref_dec_handle),
+      .egr_ref_dec_count(egr_ref_dec_count),
       .egr_drop_valid(egr_drop_valid),
       .egr_sent_valid(egr_sent_valid),
       .eth_tx_tdata(eth_tx_tdata),

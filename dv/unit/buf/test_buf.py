@@ -65,9 +65,9 @@ class Model:
         else:
             self.refs[handle] = count
 
-    def dec_ref(self, handle):
-        assert self.refs.get(handle, 0) > 0, f"testbench decremented free handle {handle}"
-        self.refs[handle] -= 1
+    def dec_ref(self, handle, count=1):
+        assert self.refs.get(handle, 0) >= count, f"testbench decremented handle {handle} too far"
+        self.refs[handle] -= count
         if self.refs[handle] == 0:
             self.release(handle)
 
@@ -121,6 +121,7 @@ class Env:
         self.p_send = 0.7
         self.p_reread = 0.2
         self.p_urgent = 0.2
+        self.p_merge = 0.5
         self.commit_burst = 0
         self.max_ncell = 48
 
@@ -154,6 +155,8 @@ class Env:
             "commits": 0,
             "drops_at_commit": 0,
             "decs": 0,
+            "dec_refs": 0,
+            "merged_decs": 0,
             "cell_reads": 0,
             "desc_reads": 0,
             "wr_wait": 0,
@@ -196,6 +199,7 @@ class Env:
             "sta_ref_handle",
             "sta_ref_count",
             "egr_ref_dec_handle",
+            "egr_ref_dec_count",
             "egr_rd_req_cell",
             "egr_rd_req_tag",
             "egr_desc_rd_handle",
@@ -413,16 +417,29 @@ class Env:
             self.jobs.remove(job)
             self.decs.append(job)
 
-        # decrements
+        # decrements, several destinations of one handle at a time
         if self.dec_cur is None and self.decs:
             if self.decs[0].urgent or self.rng.random() < self.p_dec:
-                self.dec_cur = self.decs.popleft()
+                first = self.decs.popleft()
+                count = 1
+                if self.rng.random() < self.p_merge:
+                    limit = self.rng.randint(1, NUM_PORT)
+                    for job in [job for job in self.decs if job.handle == first.handle]:
+                        if count == limit:
+                            break
+                        self.decs.remove(job)
+                        count += 1
+                self.dec_cur = (first.handle, count)
         if self.dec_cur is not None:
+            handle, count = self.dec_cur
             self.put("egr_ref_dec_valid", 1)
-            self.put("egr_ref_dec_handle", self.dec_cur.handle)
+            self.put("egr_ref_dec_handle", handle)
+            self.put("egr_ref_dec_count", count)
             if dec_ready:
-                self.model.dec_ref(self.dec_cur.handle)
+                self.model.dec_ref(handle, count)
                 self.stats["decs"] += 1
+                self.stats["dec_refs"] += count
+                self.stats["merged_decs"] += int(count > 1)
                 self.dec_cur = None
             else:
                 self.stats["dec_wait"] += 1
@@ -646,7 +663,8 @@ async def test_init_and_full_cycle(dut):
 @cocotb.test()
 async def test_reference_forwarding(dut):
     """Decrements right behind the commit write and behind each other see
-    the newest count; cells return exactly when the count reaches zero."""
+    the newest count, whatever their size; cells return exactly when the
+    count reaches zero."""
     env = await start(dut, 101)
     env.make_frames = False
 
@@ -690,19 +708,26 @@ async def test_reference_forwarding(dut):
             env.put("ing_desc_wr_valid", 0)
 
     cases = [
-        # count, decrement offsets in cycles after the commit (0 = same cycle)
-        (1, [0]),
-        (1, [1]),
-        (2, [0, 1]),
-        (3, [1, 2, 3]),
-        (3, [2, 3, 4]),
-        (4, [0, 1, 2, 3]),
-        (2, [5, 6]),
-        (5, [1, 3, 5, 7, 9]),
-        (NUM_PORT, list(range(NUM_PORT))),
+        # count, decrements as (cycles after the commit, 0 = same cycle; amount)
+        (1, [(0, 1)]),
+        (1, [(1, 1)]),
+        (2, [(0, 1), (1, 1)]),
+        (3, [(1, 1), (2, 1), (3, 1)]),
+        (3, [(2, 1), (3, 1), (4, 1)]),
+        (4, [(0, 1), (1, 1), (2, 1), (3, 1)]),
+        (2, [(5, 1), (6, 1)]),
+        (5, [(1, 1), (3, 1), (5, 1), (7, 1), (9, 1)]),
+        (NUM_PORT, [(k, 1) for k in range(NUM_PORT)]),
         (0, []),
+        (5, [(0, 5)]),
+        (NUM_PORT, [(1, NUM_PORT)]),
+        (7, [(0, 3), (1, 4)]),
+        (NUM_PORT, [(0, 7), (1, 6), (2, 7)]),
+        (6, [(2, 2), (3, 1), (4, 3)]),
+        (9, [(1, 1), (2, 8)]),
+        (NUM_PORT, [(3, 16), (5, 4)]),
     ]
-    for count, offsets in cases:
+    for count, decrements in cases:
         ncell = env.rng.randint(1, 6)
         cells = await take(ncell)
         handle = cells[0]
@@ -719,12 +744,13 @@ async def test_reference_forwarding(dut):
         env.put("sta_ref_count", count)
         env.model.desc[handle] = length
         env.model.set_ref(handle, count)
-        schedule = deque(offsets)
+        schedule = deque(decrements)
         cycle = 0
         while schedule:
-            if schedule[0] <= cycle:
+            if schedule[0][0] <= cycle:
                 env.put("egr_ref_dec_valid", 1)
                 env.put("egr_ref_dec_handle", handle)
+                env.put("egr_ref_dec_count", schedule[0][1])
                 ready = env.get("egr_ref_dec_ready")
             else:
                 env.put("egr_ref_dec_valid", 0)
@@ -733,14 +759,12 @@ async def test_reference_forwarding(dut):
             env.put("sta_ref_valid", 0)
             env.put("ing_desc_wr_valid", 0)
             if ready:
-                schedule.popleft()
-                env.model.dec_ref(handle)
-                # until the last decrement, none of the cells may come back
-                if schedule:
-                    await quiet(0)
+                _, amount = schedule.popleft()
+                env.model.dec_ref(handle, amount)
             cycle += 1
+            # until the last decrement, none of the cells may come back
             if schedule and env.get("buf_free_count") != before:
-                env.fail(f"count {count}: cells returned after {count - len(schedule)} decrements")
+                env.fail(f"count {count}: cells returned with {sum(a for _, a in schedule)} references left")
         env.put("egr_ref_dec_valid", 0)
         await quiet(40)
         after = env.get("buf_free_count")
@@ -755,19 +779,20 @@ async def test_reference_forwarding(dut):
     env.put("ing_desc_wr_data", 3 * CELL_BYTES)
     env.put("sta_ref_valid", 1)
     env.put("sta_ref_handle", cells[0])
-    env.put("sta_ref_count", 2)
+    env.put("sta_ref_count", 6)
     env.model.desc[cells[0]] = 3 * CELL_BYTES
-    env.model.set_ref(cells[0], 2)
+    env.model.set_ref(cells[0], 6)
     await FallingEdge(dut.clk)
     env.put("sta_ref_valid", 0)
     env.put("ing_desc_wr_valid", 0)
     env.put("egr_ref_dec_valid", 1)
     env.put("egr_ref_dec_handle", cells[0])
+    env.put("egr_ref_dec_count", 5)
     while not env.get("egr_ref_dec_ready"):
         await FallingEdge(dut.clk)
     await FallingEdge(dut.clk)
     env.put("egr_ref_dec_valid", 0)
-    env.model.dec_ref(cells[0])
+    env.model.dec_ref(cells[0], 5)
     await quiet(40)
     check_count(env)
     assert cells[0] in env.model.refs
@@ -926,6 +951,7 @@ async def test_random_traffic(dut):
     assert env.stats["commits"] > 0 and env.stats["aborts"] > 0
     assert env.stats["same_bank"] > 0, "no bank conflict was exercised"
     assert env.stats["dec_wait"] > 0, "decrements never waited"
+    assert env.stats["merged_decs"] > 0, "no decrement carried more than one reference"
     await drain_free_list(env)
     finish(env)
 

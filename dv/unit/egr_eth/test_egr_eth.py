@@ -56,6 +56,8 @@ class Env:
         self.p_rd_ready = 0.8
         self.p_dec_ready = 0.7
         self.decs = 0
+        self.dec_total = 0
+        self.dec_counts = [0] * (NUM_PORT + 1)
 
         # enqueue driver: per port, entries with the earliest cycle to send
         self.enq = [deque() for _ in range(NUM_PORT)]
@@ -318,11 +320,17 @@ class Env:
                 self.errors.append(f"cycle {self.cycle}: descriptor read of free handle {handle}")
         if self.dec_ready and int(dut.egr_ref_dec_valid.value):
             handle = int(dut.egr_ref_dec_handle.value)
+            count = int(dut.egr_ref_dec_count.value)
             self.decs += 1
-            if self.ref.get(handle, 0) <= 0:
-                self.errors.append(f"cycle {self.cycle}: decrement of handle {handle} without reference")
+            if not 1 <= count <= NUM_PORT:
+                self.errors.append(f"cycle {self.cycle}: decrement of handle {handle} by {count}")
+            elif self.ref.get(handle, 0) < count:
+                self.errors.append(f"cycle {self.cycle}: decrement of handle {handle} by {count}, "
+                                   f"{self.ref.get(handle, 0)} references left")
             else:
-                self.ref[handle] -= 1
+                self.dec_total += count
+                self.dec_counts[count] += 1
+                self.ref[handle] -= count
                 if self.ref[handle] == 0:
                     self.release(handle)
         can_valid = int(dut.can_tx_valid.value)
@@ -464,7 +472,7 @@ class Env:
                 frame = sink.recv_nowait()
                 self.frames[p].append(frame)
 
-    def check(self, expect_drops=False, expect_pack_off=None, frame_log=None):
+    def check(self, expect_drops=False, expect_pack_off=None, frame_log=None, can_drops=False):
         """Compare every port's output with the expectations; returns per-port tunnel frames."""
         errors = list(self.errors) + self.beat_problems
         tunnels = [[] for _ in range(NUM_ETH)]
@@ -547,10 +555,10 @@ class Env:
         if self.outstanding():
             errors.append(f"{self.outstanding()} handles still referenced")
         for b in range(NUM_CAN):
-            errors += self.check_can(b)
+            errors += self.check_can(b, can_drops)
         return errors, tunnels
 
-    def check_can(self, bus):
+    def check_can(self, bus, expect_drops=False):
         errors = []
         frames = self.can_frames[bus]
         if not frames or len(frames[0]) != 1 or not frames[0][0]["error"]:
@@ -587,9 +595,10 @@ class Env:
                         or beat["esi"] != record["esi"] or beat["dlc"] != CAN_LENGTHS.index(length)):
                     errors.append(f"bus {bus}: header {beat} for {record['id']:#x} length {length}")
                     break
-        if want:
-            errors.append(f"bus {bus}: {sum(len(r) for r in want.values())} frames not sent")
-        if self.sent_count[bus] != got or self.drop_count[bus]:
+        missing = sum(len(r) for r in want.values())
+        if missing != (self.drop_count[bus] if expect_drops else 0):
+            errors.append(f"bus {bus}: {missing} frames not sent, {self.drop_count[bus]} drops reported")
+        if self.sent_count[bus] != got or (self.drop_count[bus] and not expect_drops):
             errors.append(f"bus {bus}: {self.sent_count[bus]} sent and {self.drop_count[bus]} drop pulses, "
                           f"{got} frames seen")
         return errors
@@ -1049,3 +1058,78 @@ async def test_pacing_vlan(dut):
                 errors.append(f"port {p}: gap {gap} cycles after a {len(frames[i].tdata)}-byte frame")
     report(errors)
 
+
+async def overload_run(dut, name, eth_delay):
+    env = Env(dut, name)
+    env.default_config()
+    env.cfg["flush_ns"] = 100000
+    env.p_rd_ready = 1.0
+    env.p_dec_ready = 1.0
+    await env.start()
+    rng = env.rng
+    env.p_can_ready = 0.0
+    for p in range(NUM_ETH):
+        env.sinks[p].pause = True
+    await ClockCycles(dut.clk, 20)
+
+    total = 6000
+
+    async def feed():
+        for k in range(total):
+            await RisingEdge(dut.clk)
+            pdu = env.make_pdu(length=rng.choice([0, 1, 8]))
+            # unique identifiers, so that every CAN frame names its PDU
+            pdu["ide"] = 1
+            pdu["id"] = 0x1000000 + k
+            record = env.add_pdu(None, pdu=pdu)
+            for bus in range(NUM_CAN):
+                env.add_can(bus, record, not_before=env.cycle + 1)
+            for p in range(NUM_ETH):
+                env.ref[record["handle"]] += 1
+                entry = model.enq_word(record["handle"], model.KIND_PDU, len(record["data"]),
+                                       ide=record["ide"], ident=record["id"])
+                env.exp_pdu[p].append(record)
+                env.enqueue(16 + p, entry, env.cycle + 1 + eth_delay)
+
+    await feed()
+    await ClockCycles(dut.clk, 200)
+    errors = list(env.errors)
+    stream_decs = env.decs
+    stream_total = env.dec_total
+    held = env.outstanding()
+    for e in range(NUM_PORT):
+        if env.drop_count[e] < total // 2:
+            errors.append(f"egress {e}: only {env.drop_count[e]} drops during the overload")
+    # the queues and tunnel rings hold far fewer; the rest are dropped everywhere and freed
+    if held > NUM_CELL // 4:
+        errors.append(f"{held} frames still referenced while the egresses are stalled")
+
+    env.p_can_ready = 1.0
+    dut.can_tx_ready.value = (1 << NUM_CAN) - 1
+    for p in range(NUM_ETH):
+        env.sinks[p].pause = False
+    await env.settle()
+    more, _ = env.check(expect_drops=True, can_drops=True)
+    errors += more
+    if len(env.free) != NUM_CELL:
+        errors.append(f"{NUM_CELL - len(env.free)} cells not returned")
+    if env.dec_total != NUM_PORT * total:
+        errors.append(f"{env.dec_total} references returned, {NUM_PORT * total} taken")
+    if stream_decs * 4 > stream_total:
+        errors.append(f"{stream_decs} decrements returned {stream_total} references: drops were not merged")
+    histogram = {c: n for c, n in enumerate(env.dec_counts) if n}
+    cocotb.log.info(f"decrements during the overload {stream_decs} for {stream_total} references, "
+                    f"counts over the test {histogram}")
+    report(errors)
+
+
+@cocotb.test()
+async def test_overload_multicast(dut):
+    """A PDU a cycle to every bus and port, all stalled: drops merge and no decrement is lost."""
+    await overload_run(dut, "overload", 0)
+
+
+@cocotb.test()
+async def test_overload_skewed(dut):
+    """As above, with the Ethernet copies three cycles behind: the late ports catch up and merge."""
+    await overload_run(dut, "skewed", 3)

@@ -1,0 +1,2 @@
+-f rtl/egr/egr.f
+-f rtl/egr/egr_chk.f
