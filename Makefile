@@ -1,0 +1,300 @@
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+.SUFFIXES:
+
+RTL_UNITS := ing buf lkp sta rel egr csr
+# units with lists of their own that the top does not instantiate yet
+EXTRA_UNITS := mac
+ALL_UNITS := $(RTL_UNITS) $(EXTRA_UNITS)
+MUTANT_UNITS ?= sta
+
+# units that must have a testbench of their own, besides every folder of
+# dv/unit; the egress unit is tested whole by the egr_eth testbench
+UNIT_TESTBENCHES := $(filter-out egr,$(ALL_UNITS))
+TEST_UNITS := $(sort $(UNIT_TESTBENCHES) $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/)))))
+TOP_TESTS := $(sort $(basename $(notdir $(wildcard dv/top/test_*.py))))
+
+SEED ?= 1
+JOBS ?= $(shell nproc)
+RUN_TIMEOUT ?= 1800
+BUILD := build
+
+VENV := .venv
+VENV_PYTHON := $(VENV)/bin/python
+VENV_PACKAGES := cocotb==2.1.0 cocotbext-axi==0.1.28 cocotbext-apb==1.1.0 \
+	scapy==2.8.0 cryptography==51.0.1 pytest==9.2.0
+
+include tools/tools.mk
+
+# evaluated once, on first use, so that make venv works from an empty tree
+cocotb_config = $(shell $(VENV_PYTHON) -m cocotb_tools.config $(1))
+LIBPYTHON = $(eval LIBPYTHON := $(call cocotb_config,--libpython))$(LIBPYTHON)
+PYGPI_ENTRY = $(eval PYGPI_ENTRY := $(call cocotb_config,--pygpi-entry-point))$(PYGPI_ENTRY)
+PYGPI_PYTHON = $(eval PYGPI_PYTHON := $(call cocotb_config,--python-bin))$(PYGPI_PYTHON)
+COCOTB_LIB_DIR = $(eval COCOTB_LIB_DIR := $(call cocotb_config,--lib-dir))$(COCOTB_LIB_DIR)
+COCOTB_SHARE = $(eval COCOTB_SHARE := $(call cocotb_config,--share))$(COCOTB_SHARE)
+
+RESULTS = $(VENV_PYTHON) scripts/results.py
+VERILATOR_LINT := verilator --lint-only --quiet -Wall dv/lint/verilator.vlt
+SLANG_LINT := slang -q --error-limit 0 -Wextra -Werror -f dv/lint/slang.f
+
+# $(call require,FILES[,LOG]): stop with a list of every missing file
+require = missing=0; for file in $(1); do \
+	  if [ ! -e "$$file" ]; then echo "missing file: $$file" | tee -a $(or $(2),/dev/null) >&2; missing=1; fi; \
+	done; [ $$missing = 0 ]
+
+# $(call cocotb_env,TOP,MODULES,RUN_DIR,PYTHONPATH)
+cocotb_env = COCOTB_TOPLEVEL=$(1) COCOTB_TEST_MODULES=$(2) \
+	COCOTB_RESULTS_FILE=$(CURDIR)/$(3)/results.xml COCOTB_RANDOM_SEED=$(SEED) \
+	PYGPI_PYTHON_BIN=$(PYGPI_PYTHON) GPI_USERS='$(LIBPYTHON);$(PYGPI_ENTRY)' \
+	PYTHONPATH=$(4) PYTHONPYCACHEPREFIX=$(CURDIR)/$(BUILD)/pycache
+
+# $(call run_logged,RUN_DIR,COMMAND): the status goes to sim.rc, never to make
+run_logged = status=0; timeout $(RUN_TIMEOUT) $(2) > $(1)/sim.log 2>&1 || status=$$?; \
+	echo $$status > $(1)/sim.rc
+
+.PHONY: help
+help:
+	@echo "make unit UNIT=<unit>            unit testbench on the simulator"
+	@echo "make unit-verilator UNIT=<unit>  unit testbench on Verilator"
+	@echo "make top                         top-level tests"
+	@echo "make test                        every unit and top-level test"
+	@echo "make lint                        Verilator and slang on every file list"
+	@echo "make elab                        synthesis front end on the whole design"
+	@echo "make ci                          lint, elab and test"
+	@echo "make mutants                     mutation runs of units $(MUTANT_UNITS)"
+	@echo "make model                       protocol models"
+	@echo "make venv                        Python environment in $(VENV)"
+	@echo "make versions                    versions of every tool"
+
+# tool check, before anything runs
+
+OPEN_TOOL_VERSIONS := 'verilator --version' 'verilator_coverage --version' 'slang --version'
+
+.PHONY: versions
+versions:
+	@status=0; for command in $(foreach name,$(TOOL_VERSIONS),'$($(name))') $(OPEN_TOOL_VERSIONS); do \
+	  if command -v $${command%% *} > /dev/null; then $$command 2>&1 | head -n 1; \
+	  else echo "missing tool: $${command%% *}" >&2; status=1; fi; \
+	done; [ $$status = 0 ]
+
+# python environment
+
+.PHONY: venv
+venv:
+	@if [ ! -x $(VENV_PYTHON) ]; then python3 -m venv $(VENV); fi
+	@$(VENV_PYTHON) -m pip install --quiet --disable-pip-version-check $(VENV_PACKAGES)
+
+# unit testbenches
+
+# an RTL unit, a part of one (with its own sources.f or harness), or plain pytest
+unit_kind = $(if $(filter $(1),$(ALL_UNITS)),rtl,$(if $(wildcard dv/unit/$(1)/sources.f dv/unit/$(1)/tb_$(1).sv),part,pytest))
+unit_inputs = rtl/lib/lib.f $(wildcard rtl/lib/lib_chk.f) \
+	$(if $(filter rtl,$(call unit_kind,$(1))),rtl/$(1)/$(1).f rtl/$(1)/$(1)_chk.f) \
+	$(wildcard dv/unit/$(1)/sources.f dv/unit/$(1)/tb_$(1).sv)
+unit_top = $(if $(wildcard dv/unit/$(1)/tb_$(1).sv),tb_$(1),cvy_$(1))
+
+# $(call file_list,INPUTS,RUN_DIR): one flat list, every file once
+file_list = python3 scripts/filelist.py $(2)/files.f +incdir+rtl/include $(1)
+
+# $(call random_init,MODULE): start state of MODULE drawn from SEED when RANDOM_INIT=1
+random_init = $(if $(filter 1,$(RANDOM_INIT)),$(call sim_random_init,$(1),$(SEED)))
+
+.PHONY: unit unit-verilator
+unit unit-verilator:
+	$(if $(UNIT),,$(error set UNIT, for example make $@ UNIT=sta))
+	@$(MAKE) --no-print-directory run-$@-$(UNIT)
+	@$(RESULTS) --error-pattern '$(if $(filter unit,$@),$(SIM_ERROR_PATTERN),$(VERILATOR_ERROR_PATTERN))' \
+	  $(BUILD)/$@/$(UNIT)
+
+run-unit-%: run = $(BUILD)/unit/$*
+run-unit-%: kind = $(call unit_kind,$*)
+run-unit-%: venv-ready
+	@rm -rf $(run) && mkdir -p $(run)
+	@$(call require,dv/unit/$*/test_$*.py $(if $(filter pytest,$(kind)),,rtl/include $(call unit_inputs,$*)),$(run)/sim.log)
+	@if [ $(kind) = pytest ]; then \
+	  echo "unit $*: pytest"; \
+	  $(call run_logged,$(run),env PYTHONPYCACHEPREFIX=$(CURDIR)/$(BUILD)/pycache \
+	    $(VENV_PYTHON) -m pytest -p no:cacheprovider -q dv/unit/$* --junitxml=$(run)/results.xml); \
+	else \
+	  $(call file_list,$(call unit_inputs,$*),$(run)); \
+	  echo "unit $*: $(call unit_top,$*) on the simulator, seed $(SEED)"; \
+	  $(call run_logged,$(run),env $(call cocotb_env,$(call unit_top,$*),test_$*,$(run),dv/unit/$*) \
+	    $(call sim_cocotb,$(call unit_top,$*),$(run)/files.f,$(SEED)) $(call random_init,$(call unit_top,$*))); \
+	fi
+
+VERILATOR_ERROR_PATTERN := ^(\[[0-9]+\] )?%(Error|Fatal)
+VERILATOR_SIM_FLAGS := --vpi --public-flat-rw --prefix Vtop -o Vtop --timescale 1ns/1ps \
+	--assert --timing --coverage-line --x-assign unique --x-initial unique \
+	-Wno-fatal -Wno-lint -Wno-style
+
+run-unit-verilator-%: run = $(BUILD)/unit-verilator/$*
+run-unit-verilator-%: venv-ready
+	@rm -rf $(run) && mkdir -p $(run)
+	@$(call require,dv/unit/$*/test_$*.py rtl/include $(call unit_inputs,$*),$(run)/sim.log)
+	@$(call file_list,$(call unit_inputs,$*),$(run))
+	@echo "unit $*: $(call unit_top,$*) on Verilator, seed $(SEED)"
+	@verilator --cc --exe --build -j $(JOBS) -Mdir $(run)/obj --top-module $(call unit_top,$*) \
+	  $(VERILATOR_SIM_FLAGS) \
+	  -LDFLAGS "-Wl,-rpath,$(COCOTB_LIB_DIR) -L$(COCOTB_LIB_DIR) -lcocotbvpi_verilator" \
+	  -f $(run)/files.f $(COCOTB_SHARE)/lib/verilator/verilator.cpp > $(run)/build.log 2>&1 \
+	  || { tail -n 40 $(run)/build.log; exit 1; }
+	@$(call run_logged,$(run),env $(call cocotb_env,$(call unit_top,$*),test_$*,$(run),dv/unit/$*) \
+	  $(run)/obj/Vtop +verilator+seed+$(SEED) +verilator+rand+reset+2 \
+	  +verilator+coverage+file+$(run)/coverage.dat)
+	@if [ -f $(run)/coverage.dat ]; then \
+	  verilator_coverage --annotate $(run)/annotated $(run)/coverage.dat | grep -E '^ +(line|branch) ' || true; fi
+
+.PHONY: venv-ready
+venv-ready:
+	@$(call require,$(VENV_PYTHON))
+
+# top-level tests, one simulator run per test module; a module named
+# test_*_random_init always starts from a random state
+
+top_sources = rtl/cvy_top.f dv/checkers.f $(wildcard dv/top/sources.f) $(wildcard dv/top/tb_top.sv)
+top_top = $(if $(wildcard dv/top/tb_top.sv),tb_top,cvy_top)
+
+run-top-%: run = $(BUILD)/top/$*
+run-top-%: venv-ready
+	@rm -rf $(run) && mkdir -p $(run)
+	@$(call require,rtl/include $(top_sources),$(run)/sim.log)
+	@$(call file_list,$(top_sources),$(run))
+	@echo "top $*: $(top_top) on the simulator, seed $(SEED)"
+	@$(call run_logged,$(run),env $(call cocotb_env,$(top_top),$*,$(run),dv/top) \
+	  $(call sim_cocotb,$(top_top),$(run)/files.f,$(SEED)) \
+	  $(if $(filter %_random_init,$*),$(call sim_random_init,cvy_top,$(SEED)),$(call random_init,cvy_top)))
+
+TOP_RUNS := $(if $(TOP_TESTS),$(addprefix $(BUILD)/top/,$(TOP_TESTS)),$(BUILD)/top/no-tests-in-dv-top)
+
+.PHONY: top
+top:
+	@$(if $(TOP_TESTS),$(MAKE) --no-print-directory -k -j $(JOBS) -O $(addprefix run-top-,$(TOP_TESTS)) || true,echo "no top-level tests in dv/top")
+	@$(RESULTS) --total --error-pattern '$(SIM_ERROR_PATTERN)' $(TOP_RUNS)
+
+# every unit and top-level test, in parallel, judged together
+
+.PHONY: test
+test:
+	@$(MAKE) --no-print-directory -k -j $(JOBS) -O \
+	  $(addprefix run-unit-,$(TEST_UNITS)) $(addprefix run-top-,$(TOP_TESTS)) || true
+	@$(RESULTS) --total --error-pattern '$(SIM_ERROR_PATTERN)' \
+	  $(addprefix $(BUILD)/unit/,$(TEST_UNITS)) $(TOP_RUNS)
+
+# lint: every shipped file list with its checkers
+
+lint_top_args = -f rtl/cvy_top.f -f dv/checkers.f
+lint_unit_files = rtl/include rtl/lib/lib.f rtl/$(1)/$(1).f rtl/$(1)/$(1)_chk.f
+lint_unit_args = +incdir+rtl/include -f rtl/lib/lib.f $(addprefix -f ,$(wildcard rtl/lib/lib_chk.f)) \
+	-f rtl/$(1)/$(1).f -f rtl/$(1)/$(1)_chk.f
+
+.PHONY: lint
+lint:
+	@$(MAKE) --no-print-directory -k -j $(JOBS) -O lint-top $(addprefix lint-unit-,$(ALL_UNITS))
+	@echo "lint passed"
+
+.PHONY: lint-top
+lint-top:
+	@$(call require,rtl/include rtl/cvy_top.f dv/checkers.f dv/lint/verilator.vlt dv/lint/slang.f)
+	@echo "lint top: Verilator"
+	@$(VERILATOR_LINT) --top-module cvy_top $(lint_top_args)
+	@echo "lint top: slang"
+	@$(SLANG_LINT) --top cvy_top $(lint_top_args)
+
+lint-unit-%:
+	@$(call require,$(call lint_unit_files,$*) dv/lint/verilator.vlt dv/lint/slang.f)
+	@echo "lint $*: Verilator"
+	@$(VERILATOR_LINT) --top-module cvy_$* $(call lint_unit_args,$*)
+	@echo "lint $*: slang"
+	@$(SLANG_LINT) --top cvy_$* $(call lint_unit_args,$*)
+
+# synthesis front end
+
+.PHONY: elab
+elab:
+	@$(call require,rtl/include rtl/cvy_top.f)
+	@mkdir -p $(BUILD)/elab
+	@echo "elab cvy_top: synthesis front end"
+	@$(call syn_elab,cvy_top,rtl/cvy_top.f) 2>&1 | tee $(BUILD)/elab/elab.log
+	@echo "elab passed"
+
+.PHONY: ci
+ci: lint elab test
+
+# mutation runs of the table rows whose unit is enabled
+
+.PHONY: mutants
+mutants: venv-ready
+	@$(call require,dv/mutants/mutants.tsv)
+	@$(VENV_PYTHON) scripts/mutants.py run --units "$(MUTANT_UNITS)" --seed $(SEED) \
+	  --timeout $(RUN_TIMEOUT) --jobs $(JOBS) --error-pattern '$(SIM_ERROR_PATTERN)'
+
+# protocol models, outside ci
+
+MODELS := commit_msg commit_pipe
+MODEL_FLAGS_commit_msg := --deadlock-detection stuck
+MODEL_FLAGS_commit_pipe := --deadlock-detection off
+MODEL_CFLAGS := -std=c11 -O2 -mcx16 -pthread
+
+.PHONY: model
+model: $(addprefix model-,$(MODELS))
+
+model-%:
+	@$(call require,model/$*.m)
+	@command -v rumur > /dev/null || { apt-get update -q && apt-get install -y -q rumur; }
+	@mkdir -p $(BUILD)/model
+	@echo "model $*"
+	@rumur --quiet $(MODEL_FLAGS_$*) --output $(BUILD)/model/$*.c model/$*.m
+	@cc $(MODEL_CFLAGS) -o $(BUILD)/model/$* $(BUILD)/model/$*.c -latomic
+	@start=$$(date +%s); status=0; \
+	$(BUILD)/model/$* > $(BUILD)/model/$*.log 2>&1 || status=$$?; \
+	grep -v '^\s*thread [0-9]*:' $(BUILD)/model/$*.log | grep -A 3 -E 'Status:|State Space|error trace' | grep -v '^--$$'; \
+	echo "model $*: $$(( $$(date +%s) - start )) s, log in $(BUILD)/model/$*.log"; \
+	exit $$status
+
+.PHONY: clean
+clean:
+	rm -rf $(BUILD)
+
+# full-size synthesis and timing at the slow corner (600 MHz)
+
+FLOW_HOME ?= /opt/orfs/flow
+ASAP7 := $(FLOW_HOME)/platforms/asap7
+ASAP7_LIB := $(ASAP7)/lib/NLDM
+ASAP7_MACROS := fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 \
+	fakeram7_128x64 fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 fakeram7_2048x39 \
+	fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+
+# standard cells first, because the first Liberty file sets the time unit
+SYNTH_LIBS := $(addprefix $(ASAP7_LIB)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
+	INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
+	SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz) \
+	$(addprefix $(ASAP7_LIB)/,$(addsuffix .lib,$(ASAP7_MACROS)))
+SYNTH_LEFS := $(ASAP7)/lef/asap7_tech_1x_201209.lef $(ASAP7)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
+	$(addprefix $(ASAP7)/lef/,$(addsuffix .lef,$(ASAP7_MACROS)))
+SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH_DEFINES := CVY_MACROS
+SYNTH_SDC := syn/cvy_top.sdc
+SYNTH_INSTANCES := u_ing u_buf u_lkp u_sta u_rel u_egr u_csr
+
+# make synth: the top, with every unit kept as a module of its own;
+# make synth UNIT=buf [MODULE=cvy_buf_cells]: one unit, or a module of it
+synth_name = $(if $(UNIT),$(if $(MODULE),$(MODULE),$(UNIT)),top)
+synth_top = $(if $(UNIT),$(if $(MODULE),$(MODULE),cvy_$(UNIT)),cvy_top)
+synth_list = $(if $(UNIT),rtl/lib/lib.f rtl/$(UNIT)/$(UNIT).f,rtl/cvy_top.f)
+
+.PHONY: synth
+synth: run = $(BUILD)/synth/$(synth_name)
+synth: SYNTH_KEEP = $(if $(UNIT),,$(addprefix cvy_,$(RTL_UNITS)))
+synth:
+	@$(call require,rtl/include $(synth_list) $(SYNTH_SDC) $(SYNTH_LIBS) $(SYNTH_LEFS))
+	@rm -rf $(run) && mkdir -p $(run)
+	@$(call file_list,$(synth_list),$(run))
+	@echo "synth $(synth_top): slow corner, $(JOBS) threads, log in $(run)/synth.log"
+	@start=$$(date +%s); \
+	$(call syn_full,$(synth_top),$(run)/files.f,$(SYNTH_SDC),$(run)) > $(run)/synth.log 2>&1 \
+	  || { tail -n 30 $(run)/synth.log; echo "synth $(synth_top) failed" >&2; exit 1; }; \
+	echo "synth $(synth_top): $$(( $$(date +%s) - start )) s"
+	@python3 syn/timing_summary.py $(if $(UNIT),,$(addprefix --unit ,$(SYNTH_INSTANCES))) \
+	  --macros '$(ASAP7_MACROS)' $(run) | tee $(run)/summary.txt

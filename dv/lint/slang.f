@@ -1,0 +1,1 @@
+// no slang warning is waived

@@ -1,0 +1,13 @@
+`verilator_config
+
+// every module includes the shared definitions and uses only a few of them;
+// a file waiver alone covers only the first inclusion, -match covers all
+lint_off -rule UNUSEDPARAM -file "*rtl/include/*.vh" -match "*"
+
+// checkers sample the reset in disable iff, the RTL uses it as an
+// asynchronous reset; at the top the reset is the synchronizer output
+lint_off -rule SYNCASYNCNET -file "*rtl/*" -match "*'rst_n'"
+lint_off -rule SYNCASYNCNET -file "*rtl/lib/cvy_sync_reset.v" -match "*.u_sync_reset.sync_n'"
+
+// the time fraction is a specified input, stamps and rates use whole nanoseconds
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cvy_top.v" -match "*'time_frac'"
