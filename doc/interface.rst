@@ -517,9 +517,11 @@ MAC when the tag over ``V`` differs. An accepted PDU sets the freshness to
 
 The hardware computes MACs ahead of commit against a predicted reference:
 the candidate of the youngest older uncommitted PDU of the same route, or
-the committed value. A PDU whose candidate already exceeds its predicted
-reference by more than the window is certain to fail and is never used as
-a prediction. When a PDU fails its MAC, the younger uncommitted PDUs of its
+the committed value. A PDU whose candidate exceeds its predicted reference
+by more than the window is never used as a prediction for younger PDUs. It
+still goes through the commit check, because its prediction can be wrong:
+when an older PDU of the route is rejected, it is recomputed against the
+committed value and can pass. When a PDU fails its MAC, the younger uncommitted PDUs of its
 route that were predicted through it are predicted again from the
 committed value and recomputed at once, so one bad PDU costs a bounded
 number of block passes and does not slow the PDUs behind it one by one.

@@ -41,6 +41,11 @@ gives the reason:
 An accepted PDU writes ``L = V`` and ``S = max(S, t) + c``. A rejected PDU
 writes nothing.
 
+The interface specification makes the rate check the last one at commit.
+The models take it before the secured checks. Only the reason of a PDU that
+fails both differs, because neither order writes any state for a rejected
+PDU.
+
 Message model
 -------------
 
