@@ -86,6 +86,8 @@ module cvy_buf (
   output wire [RD_TAG_W-1:0] buf_desc_rsp_tag;
   output wire [DESC_W-1:0] buf_desc_rsp_data;
 
+  wire ref_init_done;
+  wire free_init_done;
   wire link_wr_valid;
   wire [CELL_IDX_W-1:0] link_wr_cell;
   wire [CELL_IDX_W-1:0] link_wr_next;
@@ -132,6 +134,7 @@ module cvy_buf (
   cvy_buf_ref u_ref (
       .clk(clk),
       .rst_n(rst_n),
+      .init_done(ref_init_done),
       .ing_desc_wr_valid(ing_desc_wr_valid),
       .ing_desc_wr_handle(ing_desc_wr_handle),
       .ing_desc_wr_len(ing_desc_wr_data[DESC_LEN_LSB+:LEN_W]),
@@ -154,7 +157,7 @@ module cvy_buf (
   cvy_buf_free u_free (
       .clk(clk),
       .rst_n(rst_n),
-      .init_done(buf_init_done),
+      .init_done(free_init_done),
       .req_valid(req_valid),
       .req_handle(req_handle),
       .req_ncell(req_ncell),
@@ -166,5 +169,7 @@ module cvy_buf (
       .free_pop(ing_free_pop),
       .free_count(buf_free_count)
   );
+
+  assign buf_init_done = free_init_done & ref_init_done;
 
 endmodule

@@ -1,6 +1,7 @@
 module cvy_buf_ref (
     clk,
     rst_n,
+    init_done,
     ing_desc_wr_valid,
     ing_desc_wr_handle,
     ing_desc_wr_len,
@@ -23,12 +24,24 @@ module cvy_buf_ref (
   `include "cvy_defs.vh"
 
   localparam COUNT_W = PORT_W;
+  localparam SET_W = NCELL_W + COUNT_W;
   localparam ABORT_W = NCELL_W + CELL_IDX_W;
   localparam DEC_W = COUNT_W + CELL_IDX_W;
+  localparam FREE_W = NCELL_W + CELL_IDX_W;
   localparam CELL_SHIFT = $clog2(CELL_BYTES);
+
+  // frees of count-zero commits waiting for the queue port; two commit
+  // bursts deep, which also puts the queue in a register file, not flops
+  localparam ZERO_DEPTH = 256;
+  localparam ZERO_CNT_W = $clog2(ZERO_DEPTH) + 1;
+
+  // decrements stop this many entries short of a full zero queue, which
+  // covers the decrements still in flight and the commits behind them
+  localparam [ZERO_CNT_W-1:0] ZERO_LIMIT = ZERO_DEPTH - 8;
 
   input wire clk;
   input wire rst_n;
+  output reg init_done;
   input wire ing_desc_wr_valid;
   input wire [CELL_IDX_W-1:0] ing_desc_wr_handle;
   input wire [LEN_W-1:0] ing_desc_wr_len;
@@ -47,6 +60,10 @@ module cvy_buf_ref (
   output wire [CELL_IDX_W-1:0] req_handle;
   output wire [NCELL_W-1:0] req_ncell;
 
+  // sum clear sweep
+  reg [CELL_IDX_W:0] sweep;
+  wire sweep_done;
+
   // cell counts from descriptor writes
   reg desc_valid_s1;
   reg [CELL_IDX_W-1:0] desc_handle_s1;
@@ -58,47 +75,86 @@ module cvy_buf_ref (
   reg [CELL_IDX_W-1:0] desc_handle_s2;
   reg [NCELL_W-1:0] desc_ncell_s2;
 
-  // operation select
+  // set pipeline
   reg set_valid_s0;
   reg [CELL_IDX_W-1:0] set_handle_s0;
   reg [COUNT_W-1:0] set_count_s0;
-  wire dec_valid;
-  wire [DEC_W-1:0] dec_data;
-  wire [CELL_IDX_W-1:0] dec_handle;
-  wire [COUNT_W-1:0] dec_count;
-  wire dec_pop;
-  wire op_valid_s1;
-  wire [CELL_IDX_W-1:0] op_handle_s1;
-
-  // read-modify-write
-  reg op_valid_s2;
-  reg op_set_s2;
-  reg [CELL_IDX_W-1:0] op_handle_s2;
+  reg set_valid_s1;
+  reg [CELL_IDX_W-1:0] set_handle_s1;
+  reg [COUNT_W-1:0] set_count_s1;
+  wire [NCELL_W-1:0] ncell_rd_s1;
+  wire [NCELL_W-1:0] set_ncell_s1;
+  reg set_valid_s2;
+  reg [CELL_IDX_W-1:0] set_handle_s2;
   reg [COUNT_W-1:0] set_count_s2;
+  reg [NCELL_W-1:0] set_ncell_s2;
+  reg set_valid_s3;
+  reg [CELL_IDX_W-1:0] set_handle_s3;
+  reg [COUNT_W-1:0] set_count_s3;
+  reg [NCELL_W-1:0] set_ncell_s3;
+  wire zero_push_s2;
+
+  // decrement pipeline
+  wire dec_valid_s1;
+  wire [DEC_W-1:0] dec_data_s1;
+  wire [CELL_IDX_W-1:0] dec_handle_s1;
+  wire [COUNT_W-1:0] dec_count_s1;
+  wire dec_pop;
+  wire dec_take_s1;
+  reg dec_valid_s2;
+  reg [CELL_IDX_W-1:0] dec_handle_s2;
   reg [COUNT_W-1:0] dec_count_s2;
-  wire [COUNT_W-1:0] count_rd_s2;
-  wire [NCELL_W-1:0] ncell_rd_s2;
-  wire fwd3_s2;
-  wire fwd4_s2;
-  wire [COUNT_W-1:0] old_count_s2;
-  wire [COUNT_W-1:0] new_count_s2;
+  wire [SET_W-1:0] set_rd_s2;
+  wire [COUNT_W-1:0] sum_rd_s2;
+  wire set_fwd1_s2;
+  wire set_fwd2_s2;
+  wire set_fwd3_s2;
+  wire [COUNT_W-1:0] limit_s2;
   wire [NCELL_W-1:0] ncell_s2;
-  reg op_valid_s3;
-  reg [CELL_IDX_W-1:0] op_handle_s3;
-  reg [COUNT_W-1:0] new_count_s3;
+  wire sum_fwd3_s2;
+  wire sum_fwd4_s2;
+  wire [COUNT_W-1:0] old_sum_s2;
+  wire [COUNT_W:0] new_sum_s2;
+  wire free_s2;
+  wire [COUNT_W-1:0] sum_wr_s2;
+  reg dec_valid_s3;
+  reg [CELL_IDX_W-1:0] dec_handle_s3;
+  reg [COUNT_W-1:0] sum_wr_s3;
   reg [NCELL_W-1:0] ncell_s3;
-  reg zero_s3;
-  reg op_valid_s4;
-  reg [CELL_IDX_W-1:0] op_handle_s4;
-  reg [COUNT_W-1:0] new_count_s4;
+  reg free_s3;
+  reg dec_valid_s4;
+  reg [CELL_IDX_W-1:0] dec_handle_s4;
+  reg [COUNT_W-1:0] sum_wr_s4;
+  wire sum_wr_en;
+  wire [CELL_IDX_W-1:0] sum_wr_addr;
+  wire [COUNT_W-1:0] sum_wr_data;
 
   // free request merge
+  wire zero_valid;
+  wire [FREE_W-1:0] zero_data;
+  wire zero_pop;
+  reg [ZERO_CNT_W-1:0] zero_count;
   wire abort_valid;
   wire [ABORT_W-1:0] abort_data;
   wire [CELL_IDX_W-1:0] abort_handle;
   wire [NCELL_W-1:0] abort_ncell;
   wire abort_pop;
   wire ref_free_s3;
+
+  // sum clear sweep
+  assign sweep_done = sweep[CELL_IDX_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep <= {(CELL_IDX_W + 1) {1'b0}};
+      init_done <= 1'b0;
+    end else begin
+      if (!sweep_done) begin
+        sweep <= sweep + 1'b1;
+      end
+      init_done <= sweep_done;
+    end
+  end
 
   // a frame of len bytes holds max(1, ceil(len / 32)) cells
   assign desc_whole_s1 = desc_len_s1[LEN_W-1:CELL_SHIFT];
@@ -128,28 +184,62 @@ module cvy_buf_ref (
       .WIDTH(NCELL_W)
   ) u_ncell_ram (
       .clk(clk),
-      .rd_en(op_valid_s1),
-      .rd_addr(op_handle_s1),
-      .rd_data(ncell_rd_s2),
+      .rd_en(set_valid_s0),
+      .rd_addr(set_handle_s0),
+      .rd_data(ncell_rd_s1),
       .wr_en(desc_valid_s1),
       .wr_addr(desc_handle_s1),
       .wr_data(desc_ncell_s1)
   );
 
-  // commit writes cannot wait, decrements take the cycles they leave
+  // set pipeline
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       set_valid_s0 <= 1'b0;
+      set_valid_s1 <= 1'b0;
+      set_valid_s2 <= 1'b0;
+      set_valid_s3 <= 1'b0;
     end else begin
       set_valid_s0 <= sta_ref_valid;
+      set_valid_s1 <= set_valid_s0;
+      set_valid_s2 <= set_valid_s1;
+      set_valid_s3 <= set_valid_s2;
     end
   end
 
   always @(posedge clk) begin
     set_handle_s0 <= sta_ref_handle;
     set_count_s0  <= sta_ref_count;
+    set_handle_s1 <= set_handle_s0;
+    set_count_s1  <= set_count_s0;
+    set_handle_s2 <= set_handle_s1;
+    set_count_s2  <= set_count_s1;
+    set_ncell_s2  <= set_ncell_s1;
+    set_handle_s3 <= set_handle_s2;
+    set_count_s3  <= set_count_s2;
+    set_ncell_s3  <= set_ncell_s2;
   end
 
+  // a descriptor written in the cycle of the read is not in it yet
+  assign set_ncell_s1 = (desc_valid_s2 && (desc_handle_s2 == set_handle_s1)) ? desc_ncell_s2 :
+      ncell_rd_s1;
+
+  cvy_ram_tp #(
+      .DEPTH(NUM_CELL),
+      .WIDTH(SET_W)
+  ) u_set_ram (
+      .clk(clk),
+      .rd_en(dec_take_s1),
+      .rd_addr(dec_handle_s1),
+      .rd_data(set_rd_s2),
+      .wr_en(set_valid_s2),
+      .wr_addr(set_handle_s2),
+      .wr_data({set_ncell_s2, set_count_s2})
+  );
+
+  assign zero_push_s2 = set_valid_s2 & (set_count_s2 == {COUNT_W{1'b0}});
+
+  // decrement pipeline
   cvy_buf_skid #(
       .WIDTH(DEC_W)
   ) u_dec_skid (
@@ -158,69 +248,106 @@ module cvy_buf_ref (
       .in_valid(egr_ref_dec_valid),
       .in_ready(egr_ref_dec_ready),
       .in_data({egr_ref_dec_count, egr_ref_dec_handle}),
-      .out_valid(dec_valid),
+      .out_valid(dec_valid_s1),
       .out_ready(dec_pop),
-      .out_data(dec_data)
+      .out_data(dec_data_s1)
   );
 
-  assign dec_count = dec_data[CELL_IDX_W+:COUNT_W];
-  assign dec_handle = dec_data[CELL_IDX_W-1:0];
+  assign dec_count_s1 = dec_data_s1[CELL_IDX_W+:COUNT_W];
+  assign dec_handle_s1 = dec_data_s1[CELL_IDX_W-1:0];
 
-  assign dec_pop = ~set_valid_s0;
-  assign op_valid_s1 = set_valid_s0 | dec_valid;
-  assign op_handle_s1 = set_valid_s0 ? set_handle_s0 : dec_handle;
+  assign dec_pop = sweep_done & (zero_count < ZERO_LIMIT);
+  assign dec_take_s1 = dec_valid_s1 & dec_pop;
 
   cvy_ram_tp #(
       .DEPTH(NUM_CELL),
       .WIDTH(COUNT_W)
-  ) u_count_ram (
+  ) u_sum_ram (
       .clk(clk),
-      .rd_en(op_valid_s1),
-      .rd_addr(op_handle_s1),
-      .rd_data(count_rd_s2),
-      .wr_en(op_valid_s3),
-      .wr_addr(op_handle_s3),
-      .wr_data(new_count_s3)
+      .rd_en(dec_take_s1),
+      .rd_addr(dec_handle_s1),
+      .rd_data(sum_rd_s2),
+      .wr_en(sum_wr_en),
+      .wr_addr(sum_wr_addr),
+      .wr_data(sum_wr_data)
   );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      op_valid_s2 <= 1'b0;
-      op_valid_s3 <= 1'b0;
-      op_valid_s4 <= 1'b0;
-      zero_s3 <= 1'b0;
+      dec_valid_s2 <= 1'b0;
+      dec_valid_s3 <= 1'b0;
+      dec_valid_s4 <= 1'b0;
+      free_s3 <= 1'b0;
     end else begin
-      op_valid_s2 <= op_valid_s1;
-      op_valid_s3 <= op_valid_s2;
-      op_valid_s4 <= op_valid_s3;
-      zero_s3 <= op_valid_s2 && (new_count_s2 == {COUNT_W{1'b0}});
+      dec_valid_s2 <= dec_take_s1;
+      dec_valid_s3 <= dec_valid_s2;
+      dec_valid_s4 <= dec_valid_s3;
+      free_s3 <= dec_valid_s2 & free_s2;
     end
   end
 
   always @(posedge clk) begin
-    op_set_s2 <= set_valid_s0;
-    op_handle_s2 <= op_handle_s1;
-    set_count_s2 <= set_count_s0;
-    dec_count_s2 <= dec_count;
-    op_handle_s3 <= op_handle_s2;
-    new_count_s3 <= new_count_s2;
+    dec_handle_s2 <= dec_handle_s1;
+    dec_count_s2 <= dec_count_s1;
+    dec_handle_s3 <= dec_handle_s2;
+    sum_wr_s3 <= sum_wr_s2;
     ncell_s3 <= ncell_s2;
-    op_handle_s4 <= op_handle_s3;
-    new_count_s4 <= new_count_s3;
+    dec_handle_s4 <= dec_handle_s3;
+    sum_wr_s4 <= sum_wr_s3;
   end
 
-  // the RAM misses the write in s3 and the one that landed with this read;
-  // s3 is the younger and wins
-  assign fwd3_s2 = op_valid_s3 && (op_handle_s3 == op_handle_s2);
-  assign fwd4_s2 = op_valid_s4 && (op_handle_s4 == op_handle_s2);
-  assign old_count_s2 = fwd3_s2 ? new_count_s3 : fwd4_s2 ? new_count_s4 : count_rd_s2;
-  assign new_count_s2 = op_set_s2 ? set_count_s2 : old_count_s2 - dec_count_s2;
+  // sets from the cycle of the read onward are not in the set RAM yet; the
+  // youngest wins
+  assign set_fwd1_s2 = set_valid_s1 && (set_handle_s1 == dec_handle_s2);
+  assign set_fwd2_s2 = set_valid_s2 && (set_handle_s2 == dec_handle_s2);
+  assign set_fwd3_s2 = set_valid_s3 && (set_handle_s3 == dec_handle_s2);
+  assign {ncell_s2, limit_s2} = set_fwd1_s2 ? {set_ncell_s1, set_count_s1} :
+      set_fwd2_s2 ? {set_ncell_s2, set_count_s2} :
+      set_fwd3_s2 ? {set_ncell_s3, set_count_s3} : set_rd_s2;
 
-  // a descriptor written in the cycle of the read is not in it yet
-  assign ncell_s2 = (desc_valid_s2 && (desc_handle_s2 == op_handle_s2)) ? desc_ncell_s2 : ncell_rd_s2;
+  // the sum RAM misses the write in s3 and the one that landed with this
+  // read; s3 is the younger and wins
+  assign sum_fwd3_s2 = dec_valid_s3 && (dec_handle_s3 == dec_handle_s2);
+  assign sum_fwd4_s2 = dec_valid_s4 && (dec_handle_s4 == dec_handle_s2);
+  assign old_sum_s2 = sum_fwd3_s2 ? sum_wr_s3 : sum_fwd4_s2 ? sum_wr_s4 : sum_rd_s2;
 
-  // frees from reference counts and from aborts share one queue port; the
-  // reference path cannot wait, so aborts take the other cycles
+  // the last reference frees the frame and leaves the sum at zero for the
+  // next frame of this handle
+  assign new_sum_s2 = {1'b0, old_sum_s2} + {1'b0, dec_count_s2};
+  assign free_s2 = (new_sum_s2 == {1'b0, limit_s2});
+  assign sum_wr_s2 = free_s2 ? {COUNT_W{1'b0}} : new_sum_s2[COUNT_W-1:0];
+
+  assign sum_wr_en = ~sweep_done | dec_valid_s3;
+  assign sum_wr_addr = sweep_done ? dec_handle_s3 : sweep[CELL_IDX_W-1:0];
+  assign sum_wr_data = sweep_done ? sum_wr_s3 : {COUNT_W{1'b0}};
+
+  // free request merge: decrement frees, then commit drops, then aborts
+  cvy_buf_fifo #(
+      .DEPTH(ZERO_DEPTH),
+      .WIDTH(FREE_W)
+  ) u_zero_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(zero_push_s2),
+      .push_data({set_ncell_s2, set_handle_s2}),
+      .pop(zero_pop),
+      .out_valid(zero_valid),
+      .out_data(zero_data)
+  );
+
+  assign ref_free_s3 = dec_valid_s3 & free_s3;
+  assign zero_pop = zero_valid & ~ref_free_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zero_count <= {ZERO_CNT_W{1'b0}};
+    end else if (zero_push_s2 && !zero_pop) begin
+      zero_count <= zero_count + 1'b1;
+    end else if (!zero_push_s2 && zero_pop) begin
+      zero_count <= zero_count - 1'b1;
+    end
+  end
+
   cvy_buf_skid #(
       .WIDTH(ABORT_W)
   ) u_abort_skid (
@@ -236,12 +363,13 @@ module cvy_buf_ref (
 
   assign abort_ncell = abort_data[CELL_IDX_W+:NCELL_W];
   assign abort_handle = abort_data[CELL_IDX_W-1:0];
-  assign ref_free_s3 = op_valid_s3 & zero_s3;
-  assign abort_pop = ~ref_free_s3;
+  assign abort_pop = ~ref_free_s3 & ~zero_valid;
 
   // an abort of zero cells has nothing to return
-  assign req_valid = ref_free_s3 | (abort_valid & (abort_ncell != {NCELL_W{1'b0}}));
-  assign req_handle = ref_free_s3 ? op_handle_s3 : abort_handle;
-  assign req_ncell = ref_free_s3 ? ncell_s3 : abort_ncell;
+  assign req_valid = ref_free_s3 | zero_valid | (abort_valid & (abort_ncell != {NCELL_W{1'b0}}));
+  assign req_handle = ref_free_s3 ? dec_handle_s3 : zero_valid ? zero_data[CELL_IDX_W-1:0] :
+      abort_handle;
+  assign req_ncell = ref_free_s3 ? ncell_s3 : zero_valid ? zero_data[CELL_IDX_W+:NCELL_W] :
+      abort_ncell;
 
 endmodule

@@ -940,7 +940,7 @@ async def test_random_traffic(dut):
         env.max_ncell = env.rng.choice([6, 48, NCELL_MAX])
         for chunk in range(cycles // 500):
             if env.rng.random() < 0.3:
-                # commits in every cycle starve the decrements for a while
+                # commits in every cycle, alongside the decrements
                 env.commit_burst = 40
             await run_cycles(env, 500)
         await settle(env)
@@ -950,7 +950,9 @@ async def test_random_traffic(dut):
         assert not env.model.refs, "reference counts left over"
     assert env.stats["commits"] > 0 and env.stats["aborts"] > 0
     assert env.stats["same_bank"] > 0, "no bank conflict was exercised"
-    assert env.stats["dec_wait"] > 0, "decrements never waited"
+    # commits and decrements share no cycle any more, so a decrement waits
+    # only when the queue of commit drops is nearly full
+    assert env.stats["dec_wait"] == 0, f"decrements waited {env.stats['dec_wait']} cycles"
     assert env.stats["merged_decs"] > 0, "no decrement carried more than one reference"
     await drain_free_list(env)
     finish(env)
@@ -1091,4 +1093,334 @@ async def test_read_latency(dut):
         assert edges == delay, f"{name}: response after {edges} edges, expected {delay}"
     assert env.get("buf_desc_rsp_data") == 40
     await run_cycles(env, 1)
+    finish(env)
+
+
+# clock edges from the edge that takes the last decrement to the falling
+# edge at which its free request is seen, at most
+DEC_FREE_EDGES = 4
+
+
+async def build_frames(env, sizes):
+    """Take cells for frames of the given sizes, write their links and
+    descriptors, and return (handle, ncell) pairs."""
+    dut = env.dut
+    frames = []
+    for size in sizes:
+        cells = []
+        while len(cells) < size:
+            await FallingEdge(dut.clk)
+            env.put("ing_free_pop", 0)
+            if env.get("buf_free_valid"):
+                cell = env.get("buf_free_cell")
+                env.model.pop(cell)
+                cells.append(cell)
+                env.put("ing_free_pop", 1)
+        frames.append(cells)
+    await FallingEdge(dut.clk)
+    env.put("ing_free_pop", 0)
+
+    # the walk follows every link but the last cell's
+    writes = deque()
+    for cells in frames:
+        env.model.chain[cells[0]] = cells
+        for index, cell in enumerate(cells[:-1]):
+            writes.append((cell, env.rng.getrandbits(CELL_BITS), cells[index + 1]))
+    while writes:
+        cell, data, link = writes[0]
+        env.put("ing_cell_wr_valid", 1)
+        env.put("ing_cell_wr_cell", cell)
+        env.put("ing_cell_wr_data", data)
+        env.put("ing_cell_wr_next", link)
+        ready = env.get("ing_cell_wr_ready")
+        await FallingEdge(dut.clk)
+        if ready:
+            writes.popleft()
+            env.model.write(cell, data, link)
+    env.put("ing_cell_wr_valid", 0)
+
+    result = []
+    for cells in frames:
+        ncell = len(cells)
+        length = env.rng.randint((ncell - 1) * CELL_BYTES + 1, ncell * CELL_BYTES)
+        env.put("ing_desc_wr_valid", 1)
+        env.put("ing_desc_wr_handle", cells[0])
+        env.put("ing_desc_wr_data", length)
+        env.model.desc[cells[0]] = length
+        await FallingEdge(dut.clk)
+        result.append((cells[0], ncell))
+    env.put("ing_desc_wr_valid", 0)
+    return result
+
+
+class RefBench:
+    """Drives commits and decrements cycle by cycle and checks every free
+    request against its own count of references."""
+
+    def __init__(self, env, free_edges=DEC_FREE_EDGES):
+        self.env = env
+        self.free_edges = free_edges
+        self.ncell = {}
+        self.refs = {}
+        self.set_cycle = {}
+        self.expect = {}
+        self.cycle = 0
+        self.dec_cur = None
+        self.decs_taken = 0
+        self.dec_waits = 0
+        self.frees = 0
+
+    def add(self, frames):
+        for handle, ncell in frames:
+            self.ncell[handle] = ncell
+
+    def set(self, handle, count):
+        """Present a commit in this cycle."""
+        assert handle not in self.refs
+        self.env.put("sta_ref_valid", 1)
+        self.env.put("sta_ref_handle", handle)
+        self.env.put("sta_ref_count", count)
+        self.set_cycle[handle] = self.cycle
+        if count == 0:
+            # no deadline: drops queue behind the decrement frees
+            self.expect[handle] = (self.cycle + 1, None)
+        else:
+            self.refs[handle] = count
+
+    def offer(self, handle, count):
+        assert self.dec_cur is None
+        assert 0 < count <= self.refs[handle]
+        self.dec_cur = (handle, count)
+
+    def drive_dec(self):
+        """Present the current decrement; returns whether it is taken at
+        the next rising edge."""
+        if self.dec_cur is None:
+            self.env.put("egr_ref_dec_valid", 0)
+            return False
+        handle, count = self.dec_cur
+        self.env.put("egr_ref_dec_valid", 1)
+        self.env.put("egr_ref_dec_handle", handle)
+        self.env.put("egr_ref_dec_count", count)
+        if not self.env.get("egr_ref_dec_ready"):
+            self.dec_waits += 1
+            return False
+        self.refs[handle] -= count
+        if self.refs[handle] == 0:
+            del self.refs[handle]
+            self.expect[handle] = (self.cycle + 1, self.cycle + self.free_edges)
+        self.decs_taken += 1
+        self.dec_cur = None
+        return True
+
+    def monitor(self):
+        """Free requests as seen at this falling edge."""
+        dut = self.env.dut
+        if int(dut.u_ref.req_valid.value):
+            handle = int(dut.u_ref.req_handle.value)
+            ncell = int(dut.u_ref.req_ncell.value)
+            if handle not in self.expect:
+                held = self.refs.get(handle)
+                self.env.fail(f"free of handle {handle} not due ({held} references held)")
+                return
+            earliest, _ = self.expect.pop(handle)
+            if self.cycle < earliest:
+                self.env.fail(f"handle {handle} freed before its last reference was taken")
+            if ncell != self.ncell[handle]:
+                self.env.fail(f"handle {handle} freed with {ncell} cells, expected {self.ncell[handle]}")
+            self.env.model.release(handle)
+            self.frees += 1
+        for handle, (_, deadline) in self.expect.items():
+            if deadline is not None and self.cycle > deadline:
+                self.env.fail(f"handle {handle} not freed {self.free_edges} edges after its last reference")
+                self.expect[handle] = (0, None)
+
+    async def tick(self):
+        """End the cycle: wait for the next falling edge and look at it."""
+        await FallingEdge(self.env.dut.clk)
+        self.cycle += 1
+        self.env.cycle = self.cycle
+        self.env.put("sta_ref_valid", 0)
+        self.monitor()
+
+    async def drain(self, limit=4000):
+        """Decrement everything still held, then wait for the last frees."""
+        while self.refs or self.dec_cur is not None:
+            if self.dec_cur is None:
+                handle = self.env.rng.choice(sorted(self.refs))
+                self.offer(handle, self.env.rng.randint(1, self.refs[handle]))
+            self.drive_dec()
+            await self.tick()
+            limit -= 1
+            assert limit > 0, "decrements did not drain"
+        self.env.put("egr_ref_dec_valid", 0)
+        for _ in range(400):
+            if not self.expect:
+                break
+            await self.tick()
+        assert not self.expect, f"{len(self.expect)} frames never freed"
+
+
+async def settle_free_walk(env):
+    last = -1
+    while env.get("buf_free_count") != last:
+        last = env.get("buf_free_count")
+        await run_cycles_idle(env, 200)
+
+
+async def run_cycles_idle(env, count):
+    for _ in range(count):
+        await FallingEdge(env.dut.clk)
+
+
+@cocotb.test()
+async def test_commit_burst_decrements(dut):
+    """128 commits in consecutive cycles leave the decrement port ready in
+    every cycle, and every frame frees exactly when its last reference goes."""
+    env = await start(dut, 606)
+    env.make_frames = False
+    bench = RefBench(env)
+    others = await build_frames(env, [env.rng.randint(1, 4) for _ in range(64)])
+    burst = await build_frames(env, [env.rng.randint(1, 4) for _ in range(128)])
+    bench.add(others + burst)
+    await bench.tick()
+
+    # frames whose decrements run through the burst
+    for handle, _ in others:
+        bench.set(handle, env.rng.randint(5, NUM_PORT))
+        await bench.tick()
+    for _ in range(8):
+        await bench.tick()
+    held = sum(bench.refs.values())
+    assert held >= 2 * 128, f"only {held} references to decrement"
+
+    # one commit and one decrement offered in every cycle
+    not_ready = 0
+    taken_before = bench.decs_taken
+    for index, (handle, _) in enumerate(burst):
+        count = 0 if index % 16 == 5 else env.rng.randint(1, NUM_PORT)
+        bench.set(handle, count)
+        if bench.dec_cur is None:
+            choices = sorted(h for h, _ in others if h in bench.refs)
+            target = env.rng.choice(choices)
+            bench.offer(target, env.rng.randint(1, min(2, bench.refs[target])))
+        if not env.get("egr_ref_dec_ready"):
+            not_ready += 1
+        bench.drive_dec()
+        await bench.tick()
+    taken = bench.decs_taken - taken_before
+    dut._log.info("burst: %d decrements taken in 128 cycles, ready low in %d", taken, not_ready)
+    assert not_ready == 0, f"decrement ready low in {not_ready} cycles of the burst"
+    assert taken == 128, f"{taken} decrements taken during the burst"
+
+    # the burst's own references
+    await bench.drain()
+    env.put("egr_ref_dec_valid", 0)
+    await settle_free_walk(env)
+    assert bench.frees == len(others) + len(burst)
+    check_count(env)
+    assert env.get("buf_free_count") == NUM_CELL
+    finish(env)
+
+
+@cocotb.test()
+async def test_reference_random(dut):
+    """Random commits and decrements with merged counts, many of them right
+    behind their commit; frees match an independent count of references."""
+    env = await start(dut, 707)
+    env.make_frames = False
+    # enough rounds for the free list to come round, so handles are reused
+    # after their sums went back to zero
+    rounds = int(os.environ.get("BUF_REF_ROUNDS", "7"))
+    distance = {0: 0, 1: 0, 2: 0, 3: 0}
+    merged = 0
+    used = set()
+    reused = 0
+    for round_index in range(rounds):
+        bench = RefBench(env)
+        frames = await build_frames(env, [env.rng.choice([1, 1, 2, 3, 6, NCELL_MAX // 4]) for _ in range(200)])
+        bench.add(frames)
+        reused += sum(1 for handle, _ in frames if handle in used)
+        used.update(handle for handle, _ in frames)
+        await bench.tick()
+        pending = deque(frames)
+        p_set = env.rng.choice([0.3, 0.7, 1.0])
+        p_dec = env.rng.choice([0.5, 1.0])
+        recent = deque(maxlen=4)
+        while pending or bench.refs or bench.dec_cur is not None:
+            if pending and env.rng.random() < p_set:
+                handle, _ = pending.popleft()
+                count = 0 if env.rng.random() < 0.1 else env.rng.randint(1, NUM_PORT)
+                bench.set(handle, count)
+                if count:
+                    recent.appendleft(handle)
+            if bench.dec_cur is None and bench.refs and env.rng.random() < p_dec:
+                young = [h for h in recent if h in bench.refs]
+                if young and env.rng.random() < 0.5:
+                    target = young[0]
+                else:
+                    target = env.rng.choice(sorted(bench.refs))
+                left = bench.refs[target]
+                roll = env.rng.random()
+                count = left if roll < 0.3 else env.rng.randint(1, left) if roll < 0.7 else 1
+                bench.offer(target, count)
+            if bench.dec_cur is not None:
+                handle, count = bench.dec_cur
+                gap = bench.cycle - bench.set_cycle[handle]
+                if bench.drive_dec():
+                    if gap in distance:
+                        distance[gap] += 1
+                    merged += int(count > 1)
+            else:
+                bench.drive_dec()
+            await bench.tick()
+            assert bench.cycle < 200000, "reference traffic did not finish"
+        env.put("egr_ref_dec_valid", 0)
+        await bench.drain()
+        await settle_free_walk(env)
+        assert bench.frees == len(frames), f"round {round_index}: {bench.frees} of {len(frames)} frames freed"
+        check_count(env)
+        assert env.get("buf_free_count") == NUM_CELL
+    dut._log.info("decrements by distance from their commit %s, %d merged, %d handles reused",
+                  distance, merged, reused)
+    assert reused > 0, "no handle was used twice"
+    assert all(distance[gap] > 0 for gap in distance), f"not every short distance was exercised: {distance}"
+    assert merged > 0
+    finish(env)
+
+
+@cocotb.test()
+async def test_drop_burst_with_frees(dut):
+    """Commit drops in every cycle while every decrement frees its frame:
+    the queue port serves both, and no free is lost or duplicated."""
+    env = await start(dut, 808)
+    env.make_frames = False
+    # a decrement taken into the skid buffer may wait there while the drops
+    # catch up, so its free can come as late as the drop queue takes to drain
+    bench = RefBench(env, DEC_FREE_EDGES + 512)
+    # more drops than their queue holds, so the decrements must give way
+    drops = await build_frames(env, [env.rng.randint(1, 2) for _ in range(320)])
+    lasts = await build_frames(env, [env.rng.randint(1, 2) for _ in range(320)])
+    bench.add(drops + lasts)
+    await bench.tick()
+    for handle, _ in lasts:
+        bench.set(handle, env.rng.randint(1, NUM_PORT))
+        await bench.tick()
+    for _ in range(8):
+        await bench.tick()
+    targets = deque(handle for handle, _ in lasts)
+    for handle, _ in drops:
+        bench.set(handle, 0)
+        if bench.dec_cur is None and targets:
+            target = targets.popleft()
+            bench.offer(target, bench.refs[target])
+        bench.drive_dec()
+        await bench.tick()
+    dut._log.info("decrements waited %d cycles behind the drops", bench.dec_waits)
+    assert bench.dec_waits > 0, "the drop queue never filled"
+    await bench.drain()
+    await settle_free_walk(env)
+    assert bench.frees == len(drops) + len(lasts)
+    check_count(env)
+    assert env.get("buf_free_count") == NUM_CELL
     finish(env)
