@@ -15,6 +15,10 @@ module cvy_egr_can_queue (
   `include "cvy_defs.vh"
 
   localparam ENTRY_BITS = CAN_PRIO_W + CELL_IDX_W;
+  localparam LOW_W = CAN_PRIO_W / 2;
+  localparam HIGH_W = CAN_PRIO_W - LOW_W;
+  localparam FLAG_BITS = 3;
+  localparam SLOT_BITS = FLAG_BITS + ENTRY_BITS;
 
   input clk;
   input rst_n;
@@ -33,6 +37,11 @@ module cvy_egr_can_queue (
   reg [CANQ_DEPTH*CAN_PRIO_W-1:0] q_prio;
   reg [CANQ_DEPTH*CELL_IDX_W-1:0] q_handle;
 
+  // halves of the compare of each entry against in_prio_s2
+  reg [CANQ_DEPTH-1:0] high_lt_s2;
+  reg [CANQ_DEPTH-1:0] high_eq_s2;
+  reg [CANQ_DEPTH-1:0] low_le_s2;
+
   reg in_valid_s1;
   reg [CAN_PRIO_W-1:0] in_prio_s1;
   reg [CELL_IDX_W-1:0] in_handle_s1;
@@ -40,140 +49,125 @@ module cvy_egr_can_queue (
   reg in_valid_s2;
   reg [CAN_PRIO_W-1:0] in_prio_s2;
   reg [CELL_IDX_W-1:0] in_handle_s2;
-  reg [CANQ_DEPTH-1:0] le_s2;
 
-  wire [CANQ_DEPTH-1:0] le_s1;
-  reg [CANQ_DEPTH-1:0] le_adj_s1;
+  wire [CANQ_DEPTH-1:0] le_s2;
   wire ins_s2;
-  wire after_s2_s1;
-  wire inc_s1;
-  wire dec_s1;
 
   // input register
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_valid_s1 <= 1'b0;
+      in_valid_s2 <= 1'b0;
     end else begin
       in_valid_s1 <= in_valid;
+      in_valid_s2 <= in_valid_s1;
     end
   end
 
   always @(posedge clk) begin
     in_prio_s1   <= in_prio;
     in_handle_s1 <= in_handle;
-  end
-
-  // compare against every entry
-  genvar g;
-  generate
-    for (g = 0; g < CANQ_DEPTH; g = g + 1) begin : g_cmp
-      assign le_s1[g] = q_valid[g] & (q_prio[g*CAN_PRIO_W+:CAN_PRIO_W] <= in_prio_s1);
-    end
-  endgenerate
-
-  // The queue changes at the end of this cycle, so the compare result is
-  // corrected before it is registered. The queue stays sorted, so the entries
-  // at or below the new value always form a run from the head, and only its
-  // length moves: one more when the s2 entry goes in at or below the new
-  // value, one less when the head leaves from inside the run.
-  assign after_s2_s1 = in_prio_s2 <= in_prio_s1;
-  assign inc_s1 = ins_s2 & after_s2_s1;
-  assign dec_s1 = pop & le_s1[0];
-
-  always @(*) begin
-    case ({
-      inc_s1, dec_s1
-    })
-      2'b10:   le_adj_s1 = {le_s1[CANQ_DEPTH-2:0], 1'b1};
-      2'b01:   le_adj_s1 = {1'b0, le_s1[CANQ_DEPTH-1:1]};
-      default: le_adj_s1 = le_s1;
-    endcase
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_valid_s2 <= 1'b0;
-    end else begin
-      in_valid_s2 <= in_valid_s1;
-    end
-  end
-
-  always @(posedge clk) begin
     in_prio_s2   <= in_prio_s1;
     in_handle_s2 <= in_handle_s1;
-    le_s2        <= le_adj_s1;
   end
+
+  // The compare is split in halves, and the half results are registered
+  // with the entry they belong to, so they move with the queue when it
+  // shifts at the end of this cycle. The s2 entry that goes in at the same
+  // time brings its own compare against in_prio_s1.
+  function [FLAG_BITS-1:0] half_compare;
+    input [CAN_PRIO_W-1:0] entry_prio;
+    input [CAN_PRIO_W-1:0] value;
+    begin
+      half_compare = {
+        entry_prio[LOW_W+:HIGH_W] < value[LOW_W+:HIGH_W],
+        entry_prio[LOW_W+:HIGH_W] == value[LOW_W+:HIGH_W],
+        entry_prio[0+:LOW_W] <= value[0+:LOW_W]
+      };
+    end
+  endfunction
+
+  // Entries at or below in_prio_s2, a run from the head. With nothing in s2
+  // the run is forced to the whole queue, so only a pop moves entries and
+  // in_valid_s2 is kept off the wide selects below.
+  assign le_s2 = q_valid & (high_lt_s2 | (high_eq_s2 & low_le_s2));
 
   // insert or drop
   assign ins_s2 = in_valid_s2 & (~q_valid[CANQ_DEPTH-1] | pop);
   assign drop_valid = in_valid_s2 & q_valid[CANQ_DEPTH-1] & ~pop;
   assign drop_handle = in_handle_s2;
 
-  // shift entries
-  wire [(CANQ_DEPTH+1)*ENTRY_BITS-1:0] q_entry_ext;
+  // slots: compare flags, priority, handle
+  wire [(CANQ_DEPTH+1)*SLOT_BITS-1:0] slot_ext;
   wire [CANQ_DEPTH+1:0] le_ext;
-  wire [ENTRY_BITS-1:0] new_entry;
+  wire [SLOT_BITS-1:0] new_slot;
 
-  assign new_entry = {in_prio_s2, in_handle_s2};
-  assign le_ext = {1'b0, le_s2, 1'b1};
+  assign new_slot = {half_compare(in_prio_s2, in_prio_s1), in_prio_s2, in_handle_s2};
+  assign le_ext   = {1'b0, le_s2, 1'b1};
 
+  genvar g;
   generate
-    for (g = 0; g < CANQ_DEPTH; g = g + 1) begin : g_ext
-      assign q_entry_ext[g*ENTRY_BITS+:ENTRY_BITS] = {
-        q_prio[g*CAN_PRIO_W+:CAN_PRIO_W], q_handle[g*CELL_IDX_W+:CELL_IDX_W]
+    for (g = 0; g < CANQ_DEPTH; g = g + 1) begin : g_slot
+      assign slot_ext[g*SLOT_BITS+:SLOT_BITS] = {
+        half_compare(q_prio[g*CAN_PRIO_W+:CAN_PRIO_W], in_prio_s1),
+        q_prio[g*CAN_PRIO_W+:CAN_PRIO_W],
+        q_handle[g*CELL_IDX_W+:CELL_IDX_W]
       };
     end
   endgenerate
 
-  assign q_entry_ext[CANQ_DEPTH*ENTRY_BITS+:ENTRY_BITS] =
-      q_entry_ext[(CANQ_DEPTH-1)*ENTRY_BITS+:ENTRY_BITS];
+  assign slot_ext[CANQ_DEPTH*SLOT_BITS+:SLOT_BITS] = slot_ext[(CANQ_DEPTH-1)*SLOT_BITS+:SLOT_BITS];
 
+  // pop picks one of the two outcomes last, because it reaches every bit of
+  // the queue.
   // le_ext[j+1] is le_s2[j], le_ext[0] stands for the slot before the head
   generate
     for (g = 0; g < CANQ_DEPTH; g = g + 1) begin : g_entry
-      reg  [ENTRY_BITS-1:0] next_entry;
-      wire [ENTRY_BITS-1:0] below;
-      wire [ENTRY_BITS-1:0] here;
-      wire [ENTRY_BITS-1:0] above;
+      reg  [SLOT_BITS-1:0] stay_slot;
+      reg  [SLOT_BITS-1:0] pop_slot;
+      wire [SLOT_BITS-1:0] next_slot;
+      wire [SLOT_BITS-1:0] below;
+      wire [SLOT_BITS-1:0] here;
+      wire [SLOT_BITS-1:0] above;
 
       if (g == 0) begin : g_head
-        assign below = q_entry_ext[0+:ENTRY_BITS];
+        assign below = slot_ext[0+:SLOT_BITS];
       end else begin : g_body
-        assign below = q_entry_ext[(g-1)*ENTRY_BITS+:ENTRY_BITS];
+        assign below = slot_ext[(g-1)*SLOT_BITS+:SLOT_BITS];
       end
-      assign here  = q_entry_ext[g*ENTRY_BITS+:ENTRY_BITS];
-      assign above = q_entry_ext[(g+1)*ENTRY_BITS+:ENTRY_BITS];
+      assign here  = slot_ext[g*SLOT_BITS+:SLOT_BITS];
+      assign above = slot_ext[(g+1)*SLOT_BITS+:SLOT_BITS];
 
+      // no pop: the new entry goes after the run
       always @(*) begin
-        case ({
-          ins_s2, pop
-        })
-          2'b10: begin
-            if (le_ext[g+1]) begin
-              next_entry = here;
-            end else if (le_ext[g]) begin
-              next_entry = new_entry;
-            end else begin
-              next_entry = below;
-            end
-          end
-          2'b11: begin
-            if (le_ext[g+2]) begin
-              next_entry = above;
-            end else if (le_ext[g+1] || (g == 0)) begin
-              next_entry = new_entry;
-            end else begin
-              next_entry = here;
-            end
-          end
-          2'b01:   next_entry = above;
-          default: next_entry = here;
-        endcase
+        if (q_valid[CANQ_DEPTH-1] || le_ext[g+1]) begin
+          stay_slot = here;
+        end else if (le_ext[g]) begin
+          stay_slot = new_slot;
+        end else begin
+          stay_slot = below;
+        end
       end
+
+      // pop: the head leaves and the run is one shorter
+      always @(*) begin
+        if (le_ext[g+2]) begin
+          pop_slot = above;
+        end else if (le_ext[g+1] || (g == 0)) begin
+          pop_slot = new_slot;
+        end else begin
+          pop_slot = here;
+        end
+      end
+
+      assign next_slot = pop ? pop_slot : stay_slot;
 
       always @(posedge clk) begin
-        q_prio[g*CAN_PRIO_W+:CAN_PRIO_W]   <= next_entry[CELL_IDX_W+:CAN_PRIO_W];
-        q_handle[g*CELL_IDX_W+:CELL_IDX_W] <= next_entry[0+:CELL_IDX_W];
+        high_lt_s2[g] <= next_slot[ENTRY_BITS+2] | ~in_valid_s1;
+        high_eq_s2[g] <= next_slot[ENTRY_BITS+1];
+        low_le_s2[g] <= next_slot[ENTRY_BITS];
+        q_prio[g*CAN_PRIO_W+:CAN_PRIO_W] <= next_slot[CELL_IDX_W+:CAN_PRIO_W];
+        q_handle[g*CELL_IDX_W+:CELL_IDX_W] <= next_slot[0+:CELL_IDX_W];
       end
     end
   endgenerate

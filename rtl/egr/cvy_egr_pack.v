@@ -38,8 +38,10 @@ module cvy_egr_pack (
   localparam ELAPSED_W = 33;
   localparam IP_UDP_BYTES = 28;
   localparam [LEN_W-1:0] LIMIT_ETYPE = TUN_MAX_PAYLOAD;
-  localparam [LEN_W-1:0] LIMIT_UDP = TUN_MAX_PAYLOAD - IP_UDP_BYTES;
   localparam [LEN_W-1:0] HDR_LEN = PDU_HDR_BYTES;
+  localparam [LEN_W:0] ROOM_ETYPE = LIMIT_ETYPE - HDR_LEN;
+  localparam [LEN_W:0] UDP_BYTES = IP_UDP_BYTES;
+  localparam [LEN_W:0] FIRST_BYTES = HDR_LEN + 1;
   localparam [COUNT_W-1:0] MAX_PDUS = TUN_MAX_PDUS;
   localparam [RING_W:0] RING_FULL = RING_DEPTH;
   localparam [TF_CNT_W-1:0] TF_FULL = TF_DEPTH;
@@ -71,46 +73,85 @@ module cvy_egr_pack (
   reg open;
   reg [RING_W-1:0] start;
   reg [COUNT_W-1:0] count;
-  reg [LEN_W-1:0] payload;
+  reg [LEN_W:0] room_etype;
   reg [ELAPSED_W-1:0] first_time;
   reg [1:0] age;
   reg [RING_W:0] wr_ptr;
 
+  // settings, taken a cycle late
+  reg udp_s1;
+  reg [31:0] flush_s1;
+
   // flush timer
-  reg [ELAPSED_W-1:0] elapsed_s1;
+  reg [ELAPSED_W-1:0] time_s1;
+  reg start_s1;
   reg expired_s2;
 
   // closed frame, queued a cycle later
   reg [TF_W-2:0] closed_s1;
 
-  wire [LEN_W-1:0] limit;
   wire [LEN_W-1:0] pdu_bytes;
-  wire [LEN_W:0] grown;
+  wire [LEN_W-1:0] payload;
+  wire [LEN_W:0] pdu_bytes_ext;
+  wire [LEN_W:0] room_udp;
+  wire [LEN_W:0] pdu_len_ext;
+  wire fits_etype;
+  wire fits_udp;
   wire fits;
   wire full_now;
   wire expired;
   wire close;
   wire append;
   wire start_new;
+  wire [RING_W:0] wr_ptr_next;
   wire [RING_W:0] ring_used;
   wire ring_room;
+  wire [TF_CNT_W:0] tf_held;
   wire tf_room;
   wire accept;
   wire take;
+  wire [ELAPSED_W-1:0] first_inv;
+  wire [ELAPSED_W-1:0] flush_inv;
+  wire [ELAPSED_W-1:0] due_sum;
+  wire [ELAPSED_W-1:0] due_carry;
+  wire [ELAPSED_W-1:0] due_diff;
   wire unused_time;
 
   // a frame stays open far less than 2^33 ns, so the low bits give the age
   assign unused_time = ^time_ns[TIME_W-1:ELAPSED_W];
 
-  assign limit = cfg_udp ? LIMIT_UDP : LIMIT_ETYPE;
   assign pdu_bytes = HDR_LEN + {{(LEN_W - PDU_LEN_W) {1'b0}}, pdu_len};
-  assign grown = {1'b0, payload} + {1'b0, pdu_bytes};
-  assign fits = cfg_pack_en && (count != MAX_PDUS) && (grown <= {1'b0, limit});
+  assign pdu_bytes_ext = {1'b0, pdu_bytes};
+  assign pdu_len_ext = {{(LEN_W + 1 - PDU_LEN_W) {1'b0}}, pdu_len};
+
+  // The room left for PDU data (limit - payload - header) is kept in place
+  // of the payload, so a new PDU is fitted by a short compare. It goes
+  // negative when not even a header fits.
+  assign payload = ROOM_ETYPE[LEN_W-1:0] - room_etype[LEN_W-1:0];
+  assign room_udp = room_etype - UDP_BYTES;
+  assign fits_etype = !room_etype[LEN_W] && (pdu_len_ext <= room_etype);
+  assign fits_udp = !room_udp[LEN_W] && (pdu_len_ext <= room_udp);
+  assign fits = cfg_pack_en && (count != MAX_PDUS) && (udp_s1 ? fits_udp : fits_etype);
 
   // no further PDU can join, so the frame goes now
-  assign full_now = (count == MAX_PDUS) || (({1'b0, payload} + {1'b0, HDR_LEN}) > {1'b0, limit});
+  assign full_now = (count == MAX_PDUS) || (udp_s1 ? room_udp[LEN_W] : room_etype[LEN_W]);
 
-  // the timer result lags by two cycles, so a new frame ignores it until then
+  // Only the sign of time - first - flush is formed, after one carry-save
+  // step, because a 33-bit subtract and compare do not fit a stage. The
+  // frame closes when the sign turns and the flush time is below 2^32 ns, so
+  // the difference stays within 2^32 and the sign is exact. The first time
+  // is taken a cycle after the first PDU, so a new frame ignores the result
+  // for two cycles.
+  assign first_inv = ~first_time;
+  assign flush_inv = ~{1'b0, flush_s1};
+  assign due_sum = time_s1 ^ first_inv ^ flush_inv;
+  assign due_carry = {
+    (time_s1[ELAPSED_W-2:0] & first_inv[ELAPSED_W-2:0]) |
+        (time_s1[ELAPSED_W-2:0] & flush_inv[ELAPSED_W-2:0]) |
+        (first_inv[ELAPSED_W-2:0] & flush_inv[ELAPSED_W-2:0]),
+    1'b1
+  };
+  assign due_diff = due_sum + due_carry + 1'b1;
   assign expired = expired_s2 && (age == 2'd2);
 
   assign close = open && (!cfg_pack_en || expired || time_step || full_now || (pdu_valid && !fits));
@@ -118,10 +159,11 @@ module cvy_egr_pack (
   assign start_new = pdu_valid && !append;
 
   // room in the ring and in the closed-frame queue
+  assign wr_ptr_next = wr_ptr + 1'b1;
   assign ring_used = wr_ptr - ring_rd_ptr;
   assign ring_room = (ring_used != RING_FULL);
-  assign tf_room = ({1'b0, tf_count} + {{TF_CNT_W{1'b0}}, tf_push} +
-      {{TF_CNT_W{1'b0}}, close}) < {1'b0, TF_FULL};
+  assign tf_held = {1'b0, tf_count} + {{TF_CNT_W{1'b0}}, tf_push};
+  assign tf_room = close ? (tf_held + 1'b1 < {1'b0, TF_FULL}) : (tf_held < {1'b0, TF_FULL});
   assign accept = ring_room && (append || (start_new && tf_room));
   assign take = pdu_valid && accept;
   assign pdu_drop = pdu_valid && !accept;
@@ -135,11 +177,14 @@ module cvy_egr_pack (
       open <= 1'b0;
       start <= {RING_W{1'b0}};
       count <= {COUNT_W{1'b0}};
-      payload <= {LEN_W{1'b0}};
+      room_etype <= ROOM_ETYPE;
+      udp_s1 <= 1'b0;
       first_time <= {ELAPSED_W{1'b0}};
       age <= 2'd0;
       wr_ptr <= {(RING_W + 1) {1'b0}};
-      elapsed_s1 <= {ELAPSED_W{1'b0}};
+      time_s1 <= {ELAPSED_W{1'b0}};
+      start_s1 <= 1'b0;
+      flush_s1 <= 32'd0;
       expired_s2 <= 1'b0;
       ring_wr_en <= 1'b0;
       ring_wr_addr <= {RING_W{1'b0}};
@@ -149,7 +194,9 @@ module cvy_egr_pack (
     end else begin
       ring_wr_en <= take;
       if (take) begin
-        wr_ptr <= wr_ptr + 1'b1;
+        wr_ptr <= wr_ptr_next;
+      end
+      if (pdu_valid) begin
         ring_wr_addr <= wr_ptr[RING_W-1:0];
         ring_wr_data <= {pdu_id, pdu_ide, pdu_len, pdu_handle};
       end
@@ -160,14 +207,13 @@ module cvy_egr_pack (
       end
 
       if (take && append) begin
-        count   <= count + 1'b1;
-        payload <= grown[LEN_W-1:0];
+        count <= count + 1'b1;
+        room_etype <= room_etype - pdu_bytes_ext;
       end else if (take) begin
         open <= 1'b1;
         start <= wr_ptr[RING_W-1:0];
         count <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
-        payload <= pdu_bytes + 1'b1;
-        first_time <= time_ns[ELAPSED_W-1:0];
+        room_etype <= ROOM_ETYPE - FIRST_BYTES - pdu_len_ext;
         age <= 2'd0;
       end else if (close) begin
         open <= 1'b0;
@@ -180,8 +226,14 @@ module cvy_egr_pack (
         age <= 2'd0;
       end
 
-      elapsed_s1 <= time_ns[ELAPSED_W-1:0] - first_time;
-      expired_s2 <= (elapsed_s1 >= {1'b0, cfg_flush_ns});
+      time_s1  <= time_ns[ELAPSED_W-1:0];
+      start_s1 <= take && !append;
+      flush_s1 <= cfg_flush_ns;
+      udp_s1   <= cfg_udp;
+      if (start_s1) begin
+        first_time <= time_s1;
+      end
+      expired_s2 <= !due_diff[ELAPSED_W-1];
     end
   end
 
