@@ -25,12 +25,16 @@ module cvy_buf_fifo (
   reg [ADDR_W-1:0] wr_ptr;
   reg [ADDR_W-1:0] rd_ptr;
   reg [COUNT_W-1:0] ram_count;
+  reg pushed;
   reg rd_pending;
   reg [2:0] slot_full;
   reg [WIDTH-1:0] slot0;
   reg [WIDTH-1:0] slot1;
   reg [WIDTH-1:0] slot2;
   wire [WIDTH-1:0] ram_rd_data;
+  wire ram_some;
+  wire ram_one;
+  wire ram_ready;
   wire issue;
   wire take;
   wire [2:0] kept_full;
@@ -53,7 +57,14 @@ module cvy_buf_fifo (
 
   // prefetch into three output slots; a read is issued only when its word
   // is certain to find a slot, counting the read still in flight
-  assign issue = (ram_count != {COUNT_W{1'b0}}) & ~slot_full[2] & ~(slot_full[1] & rd_pending);
+  //
+  // ram_count is updated from the registered strobes pushed and rd_pending,
+  // so it lags the RAM by one cycle and the issue test adds the last push
+  // and read back in. This keeps the issue decision out of the carry chain.
+  assign ram_some = (ram_count != {COUNT_W{1'b0}});
+  assign ram_one = (ram_count == {{(COUNT_W - 1) {1'b0}}, 1'b1});
+  assign ram_ready = pushed | (ram_some & ~(ram_one & rd_pending));
+  assign issue = ram_ready & ~slot_full[2] & ~(slot_full[1] & rd_pending);
   assign take = pop & slot_full[0];
 
   assign kept_full = take ? {1'b0, slot_full[2:1]} : slot_full;
@@ -65,6 +76,7 @@ module cvy_buf_fifo (
       wr_ptr <= {ADDR_W{1'b0}};
       rd_ptr <= {ADDR_W{1'b0}};
       ram_count <= {COUNT_W{1'b0}};
+      pushed <= 1'b0;
       rd_pending <= 1'b0;
       slot_full <= 3'b000;
     end else begin
@@ -74,9 +86,10 @@ module cvy_buf_fifo (
       if (issue) begin
         rd_ptr <= rd_ptr + 1'b1;
       end
-      if (push && !issue) begin
+      pushed <= push;
+      if (pushed && !rd_pending) begin
         ram_count <= ram_count + 1'b1;
-      end else if (!push && issue) begin
+      end else if (!pushed && rd_pending) begin
         ram_count <= ram_count - 1'b1;
       end
       rd_pending <= issue;

@@ -4,6 +4,7 @@ module cvy_buf_fifo_chk (
     push,
     issue,
     ram_count,
+    pushed,
     rd_pending,
     kept_full,
     out_valid,
@@ -21,18 +22,38 @@ module cvy_buf_fifo_chk (
   input logic push;
   input logic issue;
   input logic [COUNT_W-1:0] ram_count;
+  input logic pushed;
   input logic rd_pending;
   input logic [2:0] kept_full;
   input logic out_valid;
   input logic [WIDTH-1:0] out_data;
   input logic pop;
 
+  // words written and not yet read, kept here from push and issue alone
+  logic [COUNT_W:0] stored;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stored <= '0;
+    end else begin
+      stored <= stored + push - issue;
+    end
+  end
+
   default clocking cb @(posedge clk);
   endclocking
 
   default disable iff (!rst_n); a_no_overflow :
-  assert property (push && !issue |-> ram_count < DEPTH)
+  assert property (push && !issue |-> stored < DEPTH)
   else $error("queue of %0d entries overflowed", DEPTH);
+
+  a_no_underflow :
+  assert property (issue |-> stored != 0)
+  else $error("read issued from an empty queue");
+
+  a_count_lag :
+  assert property ({1'b0, ram_count} == stored - pushed + rd_pending)
+  else $error("queue count %0d, expected %0d", ram_count, stored - pushed + rd_pending);
 
   a_count_range :
   assert property (ram_count <= DEPTH)

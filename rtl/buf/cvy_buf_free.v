@@ -53,6 +53,7 @@ module cvy_buf_free (
   reg [CELL_IDX_W-1:0] list_cell;
   wire list_valid;
   wire list_pop;
+  reg list_popped;
 
   // initialization sweep
   assign sweep_done = sweep[CELL_IDX_W];
@@ -149,13 +150,21 @@ module cvy_buf_free (
   assign free_valid = list_valid & init_done;
   assign list_pop   = free_pop & free_valid;
 
+  // free cell count
+  //
+  // A pop is counted one cycle late, from a register, because the pop strobe
+  // arrives late in the cycle from the ingress port.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      free_count <= {(CELL_IDX_W + 1) {1'b0}};
-    end else if (list_push && !list_pop) begin
-      free_count <= free_count + 1'b1;
-    end else if (!list_push && list_pop) begin
-      free_count <= free_count - 1'b1;
+      list_popped <= 1'b0;
+      free_count  <= {(CELL_IDX_W + 1) {1'b0}};
+    end else begin
+      list_popped <= list_pop;
+      if (list_push && !list_popped) begin
+        free_count <= free_count + 1'b1;
+      end else if (!list_push && list_popped) begin
+        free_count <= free_count - 1'b1;
+      end
     end
   end
 

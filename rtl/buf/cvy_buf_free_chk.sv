@@ -7,6 +7,7 @@ module cvy_buf_free_chk (
     list_push,
     list_cell,
     list_pop,
+    list_popped,
     free_cell,
     free_count
 );
@@ -21,16 +22,20 @@ module cvy_buf_free_chk (
   input logic list_push;
   input logic [CELL_IDX_W-1:0] list_cell;
   input logic list_pop;
+  input logic list_popped;
   input logic [CELL_IDX_W-1:0] free_cell;
   input logic [CELL_IDX_W:0] free_count;
 
-  // shadow of the free list, one bit per cell
-  logic [NUM_CELL-1:0] on_list;
+  // shadow of the free list, one bit per cell, and its length
+  logic [  NUM_CELL-1:0] on_list;
+  logic [CELL_IDX_W+1:0] listed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       on_list <= '0;
+      listed  <= '0;
     end else begin
+      listed <= listed + list_push - list_pop;
       if (list_pop) begin
         on_list[free_cell] <= 1'b0;
       end
@@ -58,6 +63,10 @@ module cvy_buf_free_chk (
   a_count_range :
   assert property (free_count <= NUM_CELL)
   else $error("free count %0d above %0d", free_count, NUM_CELL);
+
+  a_count_lag :
+  assert property ({1'b0, free_count} == listed + list_popped)
+  else $error("free count %0d, list holds %0d", free_count, listed);
 
   a_init_sticky :
   assert property (init_done |=> init_done)
