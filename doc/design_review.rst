@@ -1,0 +1,181 @@
+Design review
+=============
+
+The architecture was reviewed twice by reviewers who had only the
+requirements and the plan. Each row is a fault they showed with a concrete
+case, the fix now in the design or the reason for none, and the test or run
+that covers it. Severity A is data corruption or a hang, B a wrong outcome
+or a missed target, C performance only. A row whose test is marked planned
+has its rule in the specification and its test in the test plan, and that
+test has not been run yet.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 5 35 25
+
+   * - failing case
+     - sev
+     - fix
+     - covered by
+   * - A multicast frame to two Ethernet ports is dropped at one port's full
+       queue. Freeing its cells corrupts the other copy, and keeping them
+       leaks cells. Ignored CAN bits of an Ethernet frame leak the same way.
+     - A
+     - The reference count is written at commit from the masked destination
+       set, and each destination decrements it exactly once, sent or
+       dropped. Drops at commit free at once. Assertions catch underflow
+       and double free.
+     - top ``test_multicast_into_full_queue``; egress unit
+       ``test_overload_multicast`` and ``test_overload_skewed``; buffer unit
+       ``test_commit_burst_decrements``
+   * - Fixed delay counted from the start stamp has already passed for a
+       long CAN FD frame or a 1,500-byte frame on the shortest class.
+     - B
+     - Two stamps per frame. The due time uses the end stamp, and the
+       shortest delay (300 cycles) exceeds the decision bound.
+     - release unit ``test_random_delays``; top ``test_fixed_delay_release``
+   * - Waiting for each older commit serializes a segmented transfer of 20
+       secured PDUs behind its frame's end and overflows the reorder queue.
+     - B
+     - Speculative freshness reference with a commit-time check and replay.
+     - protocol pipeline model (``make model``); top-level MAC tests
+       planned
+   * - A UDP tunnel frame packed to 1,500 bytes of tunnel payload exceeds
+       the MTU.
+     - B
+     - The 1,500-byte limit applies to the Ethernet payload.
+     - top ``test_tunnels`` (loop-back of every packed frame); egress unit
+       ``test_pack_limits``
+   * - Moving a secured route between ways with a state reset lets a replay
+       through.
+     - A
+     - The action holds a software-chosen state index. A move rewrites only
+       the entry, and only a new route runs a state init.
+     - top ``test_route_moves_under_traffic``; order and state unit
+       ``test_generation_wrap``; the freshness part is planned
+   * - Four tunnel PDUs multicast to four full CAN queues make five drops
+       in one cycle and count a PDU both accepted and dropped.
+     - B
+     - The commit is the only outcome. A full queue is a transmit drop of
+       that destination, counted per egress.
+     - top ``test_multicast_into_full_queue``; egress unit
+       ``test_overload_multicast``
+   * - The time base steps back 10 ms while a PDU is in flight, stalling a
+       release FIFO and an open tunnel frame.
+     - A
+     - A step epoch travels with each stamp. Held frames are released at a
+       step, older-epoch arrivals are released at once, packers close at a
+       step, and a stored rate time beyond the burst is treated as idle.
+     - top ``test_time_steps``; release unit ``test_random_delays``; egress
+       unit ``test_time_step``; order and state unit
+       ``test_rate_idle_after_step_back``
+   * - A counter snapshot in a commit burst counts an update in two
+       snapshots.
+     - B
+     - Forwarding matches on the counter bank as well as the route.
+     - planned: snapshot test (counter banks not built)
+   * - 32 PDUs of one tunnel frame share one due time, and releasing one
+       head per FIFO per cycle makes later ones 30 to 60 cycles late.
+     - B
+     - Heads move ahead of their due time into per-egress release stages.
+     - release unit ``test_bursts``
+   * - 27-byte PDUs held 20 us on four ports need more than 2,048 cells of
+       64 bytes.
+     - B
+     - Cells are 32 bytes, 4,096 of them. The thin margin is to be
+       measured.
+     - planned: occupancy measurement under the throughput test
+   * - Sixteen secured 64-byte CAN PDUs ending together need about 400
+       cycles of the CAN slot against 160.
+     - B
+     - No fix within the fixed calendar. The specification states the
+       limit, and latency is measured with independent bus phases.
+     - planned: latency measurement (MAC unit not yet in the top)
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 5 35 25
+
+   * - failing case
+     - sev
+     - fix
+     - covered by
+   * - One duplicate secured PDU gets a far candidate. Every younger PDU of
+       the route is predicted through it and replays one at a time at the
+       queue head, which is slower than the arrival rate, so the port
+       starts dropping good traffic.
+     - B
+     - A candidate that already fails its window is never used as a
+       prediction, and a MAC failure re-predicts the younger PDUs of its
+       route at once.
+     - protocol pipeline model (``make model``); duplicate-PDU test
+       planned
+   * - Two ways of 2,048 one-entry rows cannot hold 4,096 routes, since two
+       hash choices with one entry per row fill to about half.
+     - B
+     - Two entries per row in each way (8,192 slots), read together.
+     - lookup unit ``test_full_table`` (4,096 random keys)
+   * - A PDU larger than the token-bucket burst passes, and the next one
+       finds the stored time beyond the burst and resets the policer.
+     - B
+     - A PDU whose cost exceeds the burst is rejected.
+     - order and state unit ``test_rate_over_burst`` and
+       ``test_rate_boundary``; top ``test_rate_enforcement``
+   * - A reset in mid-frame turns a received frame's tail into a new frame,
+       and joins two frames on transmit.
+     - A
+     - After reset each receive port discards beats through the first last
+       beat, and each transmit port first sends one errored last beat.
+     - top ``test_reset_in_traffic``; egress units ``test_reset_beat``
+   * - The PDUs of one tunnel frame block each other in one release FIFO,
+       so a PDU for an idle bus is late.
+     - B
+     - Entries move to per-egress release FIFOs ahead of time in due order,
+       with a look-ahead longer than any group due together.
+     - release unit ``test_bursts``
+
+Found by the protocol model and at integration
+----------------------------------------------
+
+These faults were shown by the protocol models and by top-level tests after
+the reviews. The architecture changes they caused are recorded here as the
+review rows are.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 5 35 25
+
+   * - failing case
+     - sev
+     - fix
+     - covered by
+   * - A frame with an RX error carries PDU ``b`` of a route, and a good
+       frame then repeats ``b``'s freshness in PDU ``c``. ``c`` is predicted
+       through ``b`` with a candidate beyond the window, but ``b`` is
+       rejected, and the sequential definition accepts ``c``. Dropping such
+       a PDU early would lose it.
+     - B
+     - A far candidate is only excluded from predictions. It always goes
+       through the commit check and replays.
+     - protocol pipeline model (``make model``)
+   * - A PDU multicast to many full egress queues makes up to 20 reference
+       decrements in one cycle against one per cycle at the buffer, so
+       the drop queues overflow and cells leak.
+     - A
+     - A decrement carries a count, and the egress merges every pending
+       decrement of the winning handle, serving requesters that fell behind
+       first.
+     - egress unit ``test_overload_multicast`` and ``test_overload_skewed``
+   * - During a burst of 128 commits the buffer's count writes take its
+       read-modify-write every cycle, no decrement is taken, and a full CAN
+       queue's drop queue overflows.
+     - A
+     - Set counts and decrement sums live in separate RAMs, so both proceed
+       in every cycle.
+     - buffer unit ``test_commit_burst_decrements``; top ``test_tunnels``
