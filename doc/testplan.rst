@@ -11,9 +11,12 @@ Testbench
 ---------
 
 The harness ``tb_top`` instantiates ``cvy_top`` and drives ``time_ns`` and
-``time_frac`` from a free-running time base that adds 1 2/3 ns every cycle.
-The clock is 600 MHz (period 1.667 ns). Everything else comes from the
-Python environment in ``dv/top``.
+``time_frac`` from a free-running time base that adds 1 ns and 43,691/65,536
+ns every cycle. The clock is 600 MHz (period 1.667 ns). A test can load the
+time base with a new value (``time_load`` and ``time_load_ns``) to model a
+resynchronization. The ``time_step`` pulse then comes in the first cycle
+that shows the new time. Everything else comes from the Python environment
+in ``dv/top``.
 
 .. list-table:: Environment
    :header-rows: 1
@@ -21,20 +24,24 @@ Python environment in ``dv/top``.
    * - part
      - drives or watches
      - behaviour
-   * - AXI stream sources
+   * - Ethernet receive driver
      - ``ethp_rx_*``
-     - one beat every three cycles at most, as a MAC delivers them, with a
-       gap after each frame chosen by the test
+     - one beat every three cycles, as a MAC delivers them, with a gap after
+       each frame chosen by the test; it records ``time_ns`` in the cycles
+       the first and the last beat were taken, and can place a first beat in
+       the cycle that shows a chosen ``time_ns``
    * - AXI stream sinks
      - ``ethp_tx_*``
      - always ready, or ready by a random or bursty pattern
    * - CAN receive driver
      - ``can_rx_*``
      - one queue per bus, the header held for the whole frame, the beat held
-       until ``can_rx_ready`` takes it
+       until ``can_rx_ready`` takes it; ``can_rx_stamp`` is chosen by the
+       test and ``time_ns`` is recorded when the last beat is taken
    * - CAN transmit sink
      - ``can_tx_*``
-     - per-bus ready pattern, header, beat count, DLC and zero fill checks
+     - per-bus ready pattern, header, beat count, DLC and zero fill checks,
+       and the cycle of each frame's first beat
    * - APB master
      - ``apb_*``
      - every access compared with the model, ``pslverr`` included
@@ -69,17 +76,30 @@ the CAN frame, or the PDU that a tunnel frame of that port must carry.
 
 Commit checks are applied in this order: the ingress reason (RX error,
 length, tunnel format), the route (no hit or an empty destination set), the
-route generation, the MAC and the rate. Rate profiles are modelled as off,
-which is their reset state, and the model stops with an error if a test
-turns one on. A PDU whose action has a security profile other than zero is
-dropped as MAC. Every route the tests install is immediate (``DELAYED``
-clear), so no test depends on release timing.
+route generation, the MAC and the rate. A PDU whose action has a security
+profile other than zero is dropped as MAC.
+
+A frame is parsed when the test queues it and committed in the model when
+its port has taken the last beat, with the stamps the specification defines:
+the start stamp is ``time_ns`` when the first beat was taken (for a CAN
+frame, the ``can_rx_stamp`` the test drove), and the end stamp ``time_ns``
+when the last beat was taken. Every route of a test belongs to one source,
+so the order in which the model commits frames of different channels does
+not matter.
+
+The rate check keeps the route's time ``S`` exactly as the specification
+gives it, in units of 2^-16 ns. For a delayed route the model records the
+due time, the end stamp plus the delay of the class. The model also keeps
+the drop log as it would be if every drop got an entry, and each drop with
+the fields its entry must show.
 
 The scoreboard accepts every legal outcome where the specification leaves
 a choice:
 
 - per destination, the frames sent equal the expected multiset,
-- Ethernet frames of one class and one source leave in arrival order,
+- Ethernet frames of one class and one source leave in arrival order, and
+  delayed ones in the order of their due times, where due times less than
+  4 ns apart and frames released by a time step may leave in either order,
 - PDUs of one source appear in order across the tunnel frames of a port,
 - CAN frames of equal priority from one source leave in arrival order,
 - each tunnel frame is dissected by scapy, rebuilt from the port's template
@@ -90,7 +110,8 @@ a choice:
   only because the next PDU did not fit.
 
 A frame or PDU expected at an egress but never sent there counts as a
-transmit drop of that egress. ``TXDROP_CNT`` must equal that count per
+transmit drop of that egress, and is added to the model's drops and drop
+log. ``TXDROP_CNT`` must equal that count per
 egress, and tests that keep the load below the egress rate require it to be
 zero. ``DROP_CNT`` and ``ACCEPT_CNT`` must equal the model's counts. After
 every traffic phase the test waits until ``FREE_CELLS`` is 4,096 and the
@@ -141,6 +162,34 @@ below, and the tests avoid the combinations marked as avoided.
    * - frame end for tunnels
      - the Ethernet frame's end; the IPv4 total length and the UDP length of
        a received tunnel frame are not used
+   * - read of an invalid entry
+     - the data registers are unspecified after a read of an invalid entry,
+       and those a target lacks after any read; only ``CMD_VALID`` is
+       compared, and the test writes such registers before using them
+   * - rate time of a stamp
+     - ``t`` is the start stamp in ns with a zero fraction, taken modulo
+       2^48, so ``t = (stamp mod 2^48) * 2^16``
+   * - rate comparison
+     - the difference ``d = S - t`` is taken modulo 2^64 as a signed value;
+       ``d > tau`` makes the route idle (``d = 0``), and the PDU passes when
+       ``max(d, 0) <= tau - c``, which holds the rule that a cost above the
+       burst never passes; ``S`` then becomes ``t + max(d, 0) + c``
+   * - rate profile off
+     - mode 0 passes every PDU and leaves ``S`` unchanged
+   * - due time
+     - the frame is due in the first cycle whose ``time_ns`` is at least
+       the end stamp plus the delay
+   * - release at a time step
+     - every held frame becomes due in the cycle of the pulse, with the
+       same allowance as frames due together
+   * - stamps at a time step
+     - a beat taken in the cycle of the pulse carries the new epoch; the
+       tests take no beat in that cycle
+   * - drop log state index
+     - a drop for RX error, length or tunnel format may show zero or the
+       state index of the route its key finds; other drops at commit show
+       the found route's index, and drops without a route or at a full
+       egress show zero
    * - checks at one frame (avoided)
      - ``tuser`` together with a bad length, a tunnel frame with a bad
        length, a VLAN insert on a frame of more than 1,532 bytes, a
@@ -161,12 +210,18 @@ Each module runs as its own simulation, on the seed given by ``SEED``.
    * - ``test_regs.test_register_access``
      - ID, VERSION and every reset value; a write and two reads in the
        first cycles after reset; commands refused before ``INIT_DONE`` and
-       a command accepted right after it; read-write registers with random
-       strobes; read-only registers ignore writes; ``pslverr`` and zero data
-       on unmapped addresses; ``TBL_HASH`` for random keys; write, read and
-       invalidate on every table target with ``CMD_VALID``; ``CMD_DONE``,
-       ``irq`` and W1C; state init and read; a command right behind another
-     - Registers, Table commands, State commands, Reset and initialization
+       a command accepted right after it (a refusal counts only after a
+       ``STATUS`` read that showed ``INIT_DONE`` and no busy bit); read-write
+       registers with random strobes, ``DELAY`` and the rate profiles
+       included; read-only registers ignore writes; ``LOG_POP`` reads zero
+       and a pop of the empty log clears the entry registers; ``pslverr``
+       and zero data on unmapped addresses; ``TBL_HASH`` for random keys;
+       write, read and invalidate on every table target with ``CMD_VALID``;
+       ``CMD_DONE``, ``irq`` and W1C; ``TIME_STEP`` set by a pulse and kept
+       by a pulse in the access phase of its clearing write; state init and
+       read; a command right behind another
+     - Registers, Table commands, State commands, Interrupt, Reset and
+       initialization
    * - ``test_regs.test_reset_values_after_reset``
      - a second reset restores every register, clears the tables and the
        route state
@@ -218,6 +273,44 @@ Each module runs as its own simulation, on the seed given by ``SEED``.
    * - ``test_backpressure.test_slow_port``
      - frame spacing on a 1 Gb/s port
      - Ethernet transmit queues
+   * - ``test_rate.test_rate_enforcement``
+     - random profiles in every mode and random routes, Ethernet frames,
+       tunnel PDUs and CAN frames on every port at once with bursts and
+       idle gaps; CAN start stamps, Ethernet first beats and tunnel frames
+       placed exactly on ``S = t + tau - c`` and one unit beyond it in every
+       mode; ``S = t + tau`` and one unit above it; a 1,500-byte and a
+       1,401-byte frame against a 1,400-byte burst; back-to-back frames of
+       one route; profile changes between frames; ``S`` of every route read
+       back through a state read and compared exactly
+     - Rate enforcement, State commands
+   * - ``test_release.test_fixed_delay_release``
+     - the fixed latency from the last beat to the transmit port measured
+       on immediate routes; every delay class, values below 500 and above
+       20,000 included, on Ethernet frames (long ones), tunnel PDUs and
+       native CAN frames to CAN buses and to tunnel frames; PDUs of one
+       tunnel frame due together at one bus and at eight buses; one frame
+       due at all 20 egresses; four ports' frames due together at one port;
+       multicast to a held and a free bus and port
+     - Fixed-delay release, Egress
+   * - ``test_time_step.test_time_steps``
+     - a backward step, a forward step past 2^47 ns, a pulse without a
+       jump and a short forward step, each with frames held on six egresses,
+       tunnel frames open in two packers and a frame whose last beat comes
+       just before the step; ``TIME_STEP`` and ``irq``; rate-limited routes
+       before and after each step, with ``S`` read back; delayed frames
+       after the step held their full delay
+     - Time and stamps, Fixed-delay release, Rate enforcement, Tunnel
+       packing, Interrupt
+   * - ``test_drop_log.test_drop_log``
+     - drops for no route (also an action with CAN bits only for an
+       Ethernet frame), rate, MAC, RX error, length, tunnel format and a
+       full egress, one at a time, each entry checked for reason, source,
+       state index and a time within the drop's window; ``LOG_COUNT``,
+       ``DROP_LOGGED``, a pop of the empty log; 296 drops from one port: the
+       newest 256 kept in order and ``LOG_OVERFLOW`` set; a burst of
+       egress-full drops at 20 held egresses at once: entries plus
+       ``LOG_LOST`` equal the drops, some drops lost, ``LOG_OVERFLOW`` set
+     - Drop log and interrupt
    * - ``test_start_random_init.test_from_any_initial_state``
      - reset values, initialization and forwarding when every register and
        memory of ``cvy_top`` starts from a random value
@@ -225,6 +318,25 @@ Each module runs as its own simulation, on the seed given by ``SEED``.
 
 ``test_start_random_init`` always starts from a random state; the other
 modules do so when the run sets ``RANDOM_INIT=1``.
+
+Release measurement
+-------------------
+
+Release timing is seen only at the transmit ports, so each bound allows the
+egress's fixed transmit latency. For every path it is measured first as the
+time from the last beat to the first transmitted beat on an immediate route,
+one frame at a time. A delayed frame must start on its egress no earlier than
+the cycle in which it is due, and no later than that cycle plus the fixed
+latency plus one cycle for itself and one for each other frame due at the
+same egress in the same cycle. Where several such frames leave one egress,
+the k-th also gets k times the spacing that the egress keeps between frames
+waiting in its queue, measured with the egress held and then released. For a
+frame due at all 20 egresses, the latency of the longest immediate copy at
+each egress kind is allowed. A copy bound for a held egress is only checked
+not to leave early.
+
+The release error reported is the time from due to the first transmitted
+beat, less the smallest such time of frames alone at that egress kind.
 
 Model self-tests
 ----------------
@@ -251,7 +363,16 @@ Model self-tests
      - lookup priority, the action layout, the register file, generations,
        forwarding, VLAN operations against scapy, cuckoo placement, and the
        scoreboard rejecting early closes, lost order, repeats and a wrong
-       template
+       template, and ordering delayed frames by due time
+   * - ``test_rate.py``
+     - hand-computed bucket values in every mode: exact boundaries in whole
+       and fractional units, a cost above the burst, the idle rule after a
+       backward step and after 2^47 ns, 48-bit stamps, mode 0, the rate
+       check after no route and MAC, tunnel PDUs sharing one start stamp,
+       and the received length of an Ethernet frame
+   * - ``test_log.py``
+     - entry fields and order, the state index allowed for an RX error, and
+       a log past 256 entries
 
 Cover points
 ------------
@@ -282,3 +403,15 @@ Each test logs its cover counts at the end as ``cover <name>: <count>``.
      - ``test_backpressure``, ``test_multicast_into_full_queue``
    * - paced frames checked
      - all traffic tests
+   * - PDUs and frames passed and dropped per rate mode, frames at a rate
+       boundary and at the idle edge, profile changes
+     - ``test_rate_enforcement``
+   * - delayed frames per path and class, bursts at one egress, a frame due
+       at every egress
+     - ``test_fixed_delay_release``
+   * - each step kind, held frames released at a step, a frame in flight at
+       a step
+     - ``test_time_steps``
+   * - log entries per reason, state index chosen for ingress reasons, drops
+       without an entry
+     - ``test_drop_log``

@@ -9,6 +9,11 @@ from cvy_tables import NUM_CAN, NUM_PORT, PORT_ETH0
 NUM_ETH = 4
 
 
+# two frames of one group whose due times are this close may leave in
+# either order: each may reach its queue up to a cycle late
+DUE_SLACK_NS = 4
+
+
 @dataclass
 class Expected:
     source: int
@@ -16,6 +21,17 @@ class Expected:
     value: object
     eth_class: int = 0
     taken: bool = False
+    outcome: object = None
+    tx_start: float = None
+    tx_index: int = None
+
+    @property
+    def due(self):
+        return None if self.outcome is None else self.outcome.due
+
+    @property
+    def delayed(self):
+        return self.outcome is not None and self.outcome.delayed
 
 
 class _Pool:
@@ -42,16 +58,25 @@ class _Pool:
 
 def _check_order(items, group_of, what, errors, pool):
     """Items whose value is expected more than once are left out: which of
-    them was sent cannot be told."""
+    them was sent cannot be told. Immediate items keep commit order, and
+    delayed items the order of their due times; the two kinds interleave
+    freely, and so do delayed items released on arrival after a step."""
     last = {}
+    last_due = {}
     for item in items:
         if len(pool.by_value[item.value]) > 1:
             continue
         group = group_of(item)
-        if group in last and item.seq < last[group]:
-            errors.append("%s out of order: source %d sequence %d after %d"
-                          % (what, item.source, item.seq, last[group]))
-        last[group] = max(item.seq, last.get(group, -1))
+        if not item.delayed:
+            if group in last and item.seq < last[group]:
+                errors.append("%s out of order: source %d sequence %d after %d"
+                              % (what, item.source, item.seq, last[group]))
+            last[group] = max(item.seq, last.get(group, -1))
+        elif item.due is not None:
+            if group in last_due and item.due < last_due[group] - DUE_SLACK_NS:
+                errors.append("%s out of order: source %d due at %d ns after one due at %d ns"
+                              % (what, item.source, item.due, last_due[group]))
+            last_due[group] = max(item.due, last_due.get(group, item.due))
 
 
 class Scoreboard:
@@ -72,7 +97,8 @@ class Scoreboard:
         seq = self.next_seq[outcome.source]
         self.next_seq[outcome.source] += 1
         for egress, value in outcome.deliveries.items():
-            item = Expected(outcome.source, seq, value, outcome.eth_class)
+            item = Expected(outcome.source, seq, value, outcome.eth_class, outcome=outcome)
+            outcome.expected[egress] = item
             if egress < NUM_CAN:
                 self.can[egress].add(item)
             elif outcome.kind == "eth":
@@ -86,17 +112,20 @@ class Scoreboard:
         port = egress - PORT_ETH0
         return len(self.eth[port].items) + len(self.pdu[port].items)
 
-    def check_eth_port(self, port, frames, template, pack, eager=False):
-        """frames: received frames of one port in order. Returns (errors,
-        missing items, number of tunnel frames)."""
+    def check_eth_port(self, port, frames, template, pack, eager=False, starts=None):
+        """frames: received frames of one port in order, starts: their first
+        beat times. Returns (errors, missing items, number of tunnel
+        frames)."""
         errors = []
         eth_taken = []
         pdu_taken = []
         tunnel_frames = []
         for index, frame in enumerate(frames):
             frame = bytes(frame)
+            start = starts[index] if starts else None
             item = self.eth[port].take(frame)
             if item is not None:
+                item.tx_start, item.tx_index = start, index
                 eth_taken.append(item)
                 continue
             pdus, encapsulation, problems = decode_tunnel_frame(frame, template.etype,
@@ -130,6 +159,7 @@ class Scoreboard:
                 if item is None:
                     errors.append("%s: unexpected or repeated PDU %s" % (where, pdu))
                 else:
+                    item.tx_start, item.tx_index = start, index
                     pdu_taken.append(item)
 
         _check_order(eth_taken, lambda item: (item.eth_class, item.source), "eth%d frame" % port,
@@ -146,7 +176,7 @@ class Scoreboard:
         missing = self.eth[port].missing() + self.pdu[port].missing()
         return errors, missing, len(tunnel_frames)
 
-    def check_can_bus(self, bus, frames):
+    def check_can_bus(self, bus, frames, starts=None):
         errors = []
         taken = []
         for index, frame in enumerate(frames):
@@ -154,23 +184,26 @@ class Scoreboard:
             if item is None:
                 errors.append("can%d frame %d: unexpected %s" % (bus, index, frame))
             else:
+                item.tx_start, item.tx_index = (starts[index] if starts else None), index
                 taken.append(item)
         _check_order(taken, lambda item: (item.source, can_priority(item.value.ident, item.value.ide)),
                      "can%d frame of equal priority" % bus, errors, self.can[bus])
         return errors, self.can[bus].missing()
 
-    def check_all(self, eth_frames, can_frames, templates, pack, eager=False):
-        """Returns (errors, missing count per egress)."""
+    def check_all(self, eth_frames, can_frames, templates, pack, eager=False, eth_starts=None,
+                  can_starts=None):
+        """Returns (errors, missing items per egress)."""
         errors = []
-        missing = [0] * NUM_PORT
+        missing = [[] for _ in range(NUM_PORT)]
         for bus in range(NUM_CAN):
-            bus_errors, bus_missing = self.check_can_bus(bus, can_frames[bus])
+            bus_errors, missing[bus] = self.check_can_bus(bus, can_frames[bus],
+                                                          can_starts[bus] if can_starts else None)
             errors += bus_errors
-            missing[bus] = len(bus_missing)
         for port in range(NUM_ETH):
-            port_errors, port_missing, _ = self.check_eth_port(port, eth_frames[port], templates[port],
-                                                               pack[port], eager)
+            port_errors, port_missing, _ = self.check_eth_port(
+                port, eth_frames[port], templates[port], pack[port], eager,
+                eth_starts[port] if eth_starts else None)
             errors += port_errors
-            missing[PORT_ETH0 + port] = len(port_missing)
+            missing[PORT_ETH0 + port] = port_missing
         return errors, missing
 

@@ -73,6 +73,12 @@ REG_ST_GEN = 0x0260
 REG_DROP_CNT_BASE = 0x0400
 REG_TXDROP_CNT_BASE = 0x0480
 REG_ACCEPT_CNT = 0x04F0
+REG_LOG_COUNT = 0x0800
+REG_LOG_LOST = 0x0804
+REG_LOG_POP = 0x0808
+REG_LOG_ENTRY0 = 0x0810
+REG_LOG_ENTRY1 = 0x0814
+REG_LOG_ENTRY2 = 0x0818
 
 ID_VALUE = 0x43565947
 VERSION_VALUE = 0x00010000
@@ -81,7 +87,21 @@ STATUS_INIT_DONE = 1 << 0
 STATUS_CMD_BUSY = 1 << 1
 STATUS_CMD_VALID = 1 << 2
 STATUS_ST_BUSY = 1 << 3
+IRQ_DROP_LOGGED = 1 << 0
+IRQ_LOG_OVERFLOW = 1 << 1
 IRQ_CMD_DONE = 1 << 2
+IRQ_TIME_STEP = 1 << 3
+IRQ_ALL = 0xF
+
+LOG_DEPTH = 256
+
+RATE_OFF = 0
+RATE_BYTES = 1
+RATE_PDUS = 2
+RATE_INTERVAL = 3
+TIME_MASK = (1 << 64) - 1
+DELAY_MIN = 500
+DELAY_MAX = 20000
 
 TUN_CTRL_ETYPE_EN = 1 << 8
 TUN_CTRL_UDP_EN = 1 << 9
@@ -116,9 +136,27 @@ def st_cmd(op, index):
     return op | index << 16
 
 
+def delay_reg(delay_class):
+    return REG_DELAY_BASE + 4 * delay_class
+
+
+def rate_reg(profile, offset):
+    return REG_RATE_BASE + REG_RATE_STRIDE * profile + offset
+
+
+def rate_time(ns):
+    """A time stamp in the route state's form: 48 bits of ns, 16 of fraction."""
+    return (ns << 16) & TIME_MASK
+
+
+def signed64(value):
+    value &= TIME_MASK
+    return value - (1 << 64) if value >> 63 else value
+
+
 # read-write registers: offset -> (reset value, implemented bits)
 RW_REGISTERS = {
-    REG_IRQ_ENABLE: (0, IRQ_CMD_DONE),
+    REG_IRQ_ENABLE: (0, IRQ_ALL),
     REG_TUN_CFG: (0xC00088B5, 0xFFFFFFFF),
     REG_TUN_FLUSH: (10000, 0xFFFFFFFF),
     REG_TUN_CTRL: (0, 0x30F),
@@ -162,10 +200,15 @@ for _profile in range(16):
     RW_REGISTERS[_base + REG_RATE_BURST] = (0, 0xFFFFFFFF)
 
 RO_REGISTERS = ({REG_ID, REG_VERSION, REG_STATUS, REG_FREE_CELLS, REG_TBL_HASH, REG_ST_GEN,
-                 REG_ACCEPT_CNT}
+                 REG_ACCEPT_CNT, REG_LOG_COUNT, REG_LOG_LOST, REG_LOG_ENTRY0, REG_LOG_ENTRY1,
+                 REG_LOG_ENTRY2}
                 | {drop_cnt_reg(reason) for reason in range(1, NUM_REASON)}
                 | {txdrop_cnt_reg(egress) for egress in range(NUM_PORT)})
 W1C_REGISTERS = {REG_IRQ_STATUS}
+WO_REGISTERS = {REG_LOG_POP}
+# drop log registers: their values depend on drop timing, which the model
+# does not follow cycle by cycle, so tests compare them with a DropLog
+LOG_REGISTERS = {REG_LOG_COUNT, REG_LOG_LOST, REG_LOG_ENTRY0, REG_LOG_ENTRY1, REG_LOG_ENTRY2}
 COMMAND_REGISTERS = {REG_TBL_CMD, REG_ST_CMD}
 # after a table read, which data registers the target defines
 READ_BACK_REGISTERS = {
@@ -177,8 +220,12 @@ READ_BACK_REGISTERS = {
 }
 
 
+TABLE_DATA_REGISTERS = READ_BACK_REGISTERS[TBL_TGT_TERN]
+
+
 def mapped(address):
-    return address in RW_REGISTERS or address in RO_REGISTERS or address in W1C_REGISTERS
+    return (address in RW_REGISTERS or address in RO_REGISTERS or address in W1C_REGISTERS
+            or address in WO_REGISTERS)
 
 
 def strobe_mask(strobe):
@@ -193,8 +240,20 @@ class RouteState:
 
 
 @dataclass
+class Drop:
+    """A drop as the log records it. state_idx holds every value the entry
+    may show."""
+    reason: int
+    source: int
+    state_idx: tuple
+    earliest: int
+    outcome: object = None
+
+
+@dataclass
 class Outcome:
-    """The outcome of one frame or PDU and what it sends on each egress."""
+    """The outcome of one frame or PDU and what it sends on each egress.
+    The stamps are filled in when the receive port took the frame."""
     source: int
     kind: str
     reason: int
@@ -202,10 +261,28 @@ class Outcome:
     deliveries: dict = field(default_factory=dict)
     eth_class: int = 0
     note: str = ""
+    length: int = 0
+    frame: bytes = None
+    pdu: object = None
+    start: int = None
+    end: int = None
+    epoch: int = 0
+    accepted_ns: int = None
+    committed: bool = False
+    state_idx: int = None
+    rate_prof: int = None
+    rate_mode: int = RATE_OFF
+    delay: int = None
+    due: int = None
+    expected: dict = field(default_factory=dict)
 
     @property
     def accepted(self):
         return self.reason == RSN_NONE
+
+    @property
+    def delayed(self):
+        return self.delay is not None
 
 
 class CvyModel:
@@ -224,6 +301,12 @@ class CvyModel:
         self.txdrop_cnt = [0] * NUM_PORT
         self.accept_cnt = 0
         self.read_defined = set()
+        self.undefined = set()
+        self.epoch = 0
+        self.drops = []
+        self.log = []
+        self.log_entry = (0, 0, 0)
+        self.log_lost = 0
 
     # register port
 
@@ -248,6 +331,14 @@ class CvyModel:
     def pack_enabled(self, port):
         return bool(self.regs[REG_TUN_CTRL] >> port & 1)
 
+    def delay_ns(self, delay_class):
+        return min(max(self.regs[delay_reg(delay_class)], DELAY_MIN), DELAY_MAX)
+
+    def rate_profile(self, profile):
+        return (self.regs[rate_reg(profile, REG_RATE_MODE)] & 3,
+                self.regs[rate_reg(profile, REG_RATE_COST)],
+                self.regs[rate_reg(profile, REG_RATE_BURST)])
+
     def status(self):
         return (STATUS_INIT_DONE if self.init_done else 0) | (STATUS_CMD_VALID if self.cmd_valid else 0)
 
@@ -259,7 +350,8 @@ class CvyModel:
 
     def read(self, address):
         """Returns (data, pslverr). Busy bits are not modelled: the model
-        finishes a command at once."""
+        finishes a command at once. The drop log reads as if every drop
+        had been written to it, in model order."""
         if address in RW_REGISTERS:
             return self.regs[address], False
         if address == REG_ID:
@@ -283,6 +375,14 @@ class CvyModel:
             return self.drop_cnt[(address - REG_DROP_CNT_BASE) // 4] & 0xFFFFFFFF, False
         if REG_TXDROP_CNT_BASE <= address < REG_TXDROP_CNT_BASE + 4 * NUM_PORT and address % 4 == 0:
             return self.txdrop_cnt[(address - REG_TXDROP_CNT_BASE) // 4] & 0xFFFFFFFF, False
+        if address == REG_LOG_COUNT:
+            return len(self.log), False
+        if address == REG_LOG_LOST:
+            return self.log_lost & 0xFFFFFFFF, False
+        if address in (REG_LOG_ENTRY0, REG_LOG_ENTRY1, REG_LOG_ENTRY2):
+            return self.log_entry[(address - REG_LOG_ENTRY0) // 4], False
+        if address in WO_REGISTERS:
+            return 0, False
         return 0, True
 
     def write(self, address, data, strobe=0xF, busy=False):
@@ -290,6 +390,7 @@ class CvyModel:
         if address in COMMAND_REGISTERS and (busy or not self.init_done):
             return True
         if address in RW_REGISTERS:
+            self.undefined.discard(address)
             implemented = RW_REGISTERS[address][1]
             lanes = strobe_mask(strobe)
             value = (self.regs[address] & ~lanes | data & lanes) & implemented
@@ -301,6 +402,9 @@ class CvyModel:
             return False
         if address in W1C_REGISTERS:
             self.irq_status &= ~(data & strobe_mask(strobe))
+            return False
+        if address == REG_LOG_POP:
+            self.log_pop()
             return False
         if address in RO_REGISTERS:
             return False
@@ -336,7 +440,10 @@ class CvyModel:
             entry.valid = False
         elif op == TBL_OP_READ:
             self.cmd_valid = int(entry.valid)
-            self.read_defined = set(READ_BACK_REGISTERS[target])
+            # a read leaves the data registers of fields the target lacks,
+            # and all of them for an invalid entry, unspecified
+            self.read_defined = set(READ_BACK_REGISTERS[target]) if entry.valid else set()
+            self.undefined = set(TABLE_DATA_REGISTERS) - self.read_defined
             if target == TBL_TGT_EXACT:
                 self._set_regs(REG_TBL_KEY0, entry.key, 2)
             elif target == TBL_TGT_TERN:
@@ -358,11 +465,39 @@ class CvyModel:
             self.st_gen = state.gen
         self.irq_status |= IRQ_CMD_DONE
 
-    # forwarding
+    def time_step(self):
+        self.epoch = (self.epoch + 1) & 3
+        self.irq_status |= IRQ_TIME_STEP
 
-    def eth_ingress(self, port, frame, error=False):
-        """One Ethernet frame received on port; returns its outcomes (one
-        for a plain frame, one per PDU for a tunnel frame)."""
+    # drop log, as if every drop got an entry
+
+    def _log_drop(self, drop):
+        self.drops.append(drop)
+        if len(self.log) == LOG_DEPTH:
+            self.log.pop(0)
+            self.irq_status |= IRQ_LOG_OVERFLOW
+        self.log.append(drop)
+        self.irq_status |= IRQ_DROP_LOGGED
+
+    def log_pop(self):
+        if not self.log:
+            self.log_entry = (0, 0, 0)
+            return None
+        drop = self.log.pop(0)
+        self.log_entry = (1 | drop.reason << 4 | drop.source << 8 | drop.state_idx[0] << 16, 0, 0)
+        return drop
+
+    def tx_drop(self, egress, outcome=None, earliest=0):
+        """A frame or PDU that found the queue of egress full."""
+        self.txdrop_cnt[egress] += 1
+        self.drop_cnt[RSN_EGR_FULL] += 1
+        self._log_drop(Drop(RSN_EGR_FULL, egress, (0,), earliest, outcome))
+
+    # forwarding: parse when the frame is queued, commit when the port took it
+
+    def eth_parse(self, port, frame, error=False):
+        """One Ethernet frame for port; returns its outcomes, still to be
+        committed (one for a plain frame, one per PDU for a tunnel frame)."""
         source = PORT_ETH0 + port
         frame = bytes(frame)
         info = parse_eth(frame)
@@ -388,26 +523,29 @@ class CvyModel:
                 key = udp_key(source, info.vid, info.udp_dport)
             else:
                 key = eth_key(source, info.vid, info.ethertype)
-            outcome = Outcome(source, "eth", ingress_reason, key)
-            self._commit(outcome, frame=frame)
-            return [outcome]
+            return [Outcome(source, "eth", ingress_reason, key, length=len(frame), frame=frame)]
 
         parse = parse_tunnel(payload, ip_ok)
         if ingress_reason == RSN_NONE and not parse.ok:
             outcomes = [Outcome(source, "pdu", RSN_TUN_FORMAT, note=parse.kind)
                         for _ in range(parse.drops)]
-            for outcome in outcomes:
-                self._count(outcome)
+            for outcome, pdu in zip(outcomes, parse.pdus):
+                outcome.key = can_key(source, pdu.bus, pdu.ide, pdu.ident)
             return outcomes
-        outcomes = []
-        for pdu in parse.pdus:
-            key = can_key(source, pdu.bus, pdu.ide, pdu.ident)
-            outcome = Outcome(source, "pdu", ingress_reason, key)
-            self._commit(outcome, pdu=pdu)
-            outcomes.append(outcome)
+        return [Outcome(source, "pdu", ingress_reason, can_key(source, pdu.bus, pdu.ide, pdu.ident),
+                        length=len(pdu.data), pdu=pdu)
+                for pdu in parse.pdus]
+
+    def eth_commit(self, outcomes, start=None, end=None, epoch=None, accepted_ns=None):
+        for outcome in outcomes:
+            self._stamp(outcome, start, end, epoch, accepted_ns)
+            self._commit(outcome)
         return outcomes
 
-    def can_ingress(self, bus, frame: CanFrame):
+    def eth_ingress(self, port, frame, error=False, start=None, end=None, epoch=None):
+        return self.eth_commit(self.eth_parse(port, frame, error), start, end, epoch)
+
+    def can_parse(self, bus, frame: CanFrame):
         if frame.beat_count() != max(1, (frame.length + 7) // 8):
             reason = RSN_RX_ERROR
         else:
@@ -416,26 +554,55 @@ class CvyModel:
         key = can_key(bus, 0, frame.ide, ident)
         pdu = Pdu(bus, frame.ide, ident, frame.fdf, frame.brs, frame.esi,
                   frame.stamp & 0xFFFFFFFF, bytes(frame.data[:frame.length]))
-        outcome = Outcome(bus, "pdu", reason, key)
-        self._commit(outcome, pdu=pdu)
+        return Outcome(bus, "pdu", reason, key, length=frame.length, pdu=pdu, start=frame.stamp)
+
+    def can_commit(self, outcome, end=None, epoch=None, accepted_ns=None):
+        self._stamp(outcome, outcome.start, end, epoch, accepted_ns)
+        self._commit(outcome)
         return outcome
+
+    def can_ingress(self, bus, frame: CanFrame, end=None, epoch=None):
+        return self.can_commit(self.can_parse(bus, frame), end, epoch)
+
+    def _stamp(self, outcome, start, end, epoch, accepted_ns):
+        outcome.start = start
+        outcome.end = end
+        outcome.epoch = self.epoch if epoch is None else epoch
+        outcome.accepted_ns = start if accepted_ns is None else accepted_ns
 
     def _count(self, outcome):
         if outcome.accepted:
             self.accept_cnt += 1
+            return
+        self.drop_cnt[outcome.reason] += 1
+        if outcome.state_idx is None:
+            allowed = (0,)
+        elif outcome.reason in (RSN_RX_ERROR, RSN_LENGTH, RSN_TUN_FORMAT):
+            # an ingress reason may be decided before or after the lookup
+            allowed = (0, outcome.state_idx)
         else:
-            self.drop_cnt[outcome.reason] += 1
+            allowed = (outcome.state_idx,)
+        self._log_drop(Drop(outcome.reason, outcome.source, allowed,
+                            outcome.accepted_ns or 0, outcome))
 
-    def _commit(self, outcome, frame=None, pdu=None):
+    def _commit(self, outcome):
         """The commit checks, in the order ingress reason, route, route
         generation, MAC, rate."""
-        if outcome.reason == RSN_NONE:
+        assert not outcome.committed, "outcome committed twice"
+        outcome.committed = True
+        frame = outcome.frame
+        pdu = outcome.pdu
+        action = None
+        if outcome.key is not None:
             hit, action_bits = self.tables.lookup(outcome.key)
-            action = Action.unpack(action_bits)
-            dest = action.dest
+            if hit != HIT_NONE:
+                action = Action.unpack(action_bits)
+                outcome.state_idx = action.state_idx
+        if outcome.reason == RSN_NONE:
+            dest = action.dest if action is not None else 0
             if frame is not None:
                 dest &= ~0xFFFF
-            if hit == HIT_NONE or dest == 0:
+            if dest == 0:
                 outcome.reason = RSN_NO_ROUTE
             elif action.gen != self.state[action.state_idx].gen:
                 outcome.reason = RSN_REPLACED
@@ -445,16 +612,43 @@ class CvyModel:
                 outcome.reason = RSN_RATE
             if outcome.accepted:
                 outcome.eth_class = action.eth_class
+                if action.delayed:
+                    outcome.delay = self.delay_ns(action.delay_class)
+                    # a frame stamped before a time step leaves on arrival
+                    if outcome.epoch == self.epoch and outcome.end is not None:
+                        outcome.due = outcome.end + outcome.delay
                 for egress in range(NUM_PORT):
                     if dest >> egress & 1:
                         outcome.deliveries[egress] = self._deliver(egress, action, frame, pdu)
         self._count(outcome)
 
     def rate_check(self, action, outcome):
-        mode = self.regs[REG_RATE_BASE + REG_RATE_STRIDE * action.rate_prof + REG_RATE_MODE]
-        if mode != 0:
-            raise NotImplementedError("rate profile %d is on: rate enforcement is not modelled"
-                                      % action.rate_prof)
+        """Virtual-time bucket: S is the time at which the bucket would be
+        empty; the PDU passes when S <= t + tau - c."""
+        mode, cost, burst = self.rate_profile(action.rate_prof)
+        outcome.rate_prof = action.rate_prof
+        outcome.rate_mode = mode
+        if mode == RATE_OFF:
+            return True
+        if outcome.start is None:
+            raise ValueError("rate profile %d is on and the frame has no start stamp" % action.rate_prof)
+        if mode == RATE_BYTES:
+            charge, tau = outcome.length * cost, burst << 16
+        elif mode == RATE_PDUS:
+            charge, tau = cost, burst << 16
+        else:
+            charge, tau = cost, cost
+        state = self.state[action.state_idx]
+        now = rate_time(outcome.start)
+        ahead = signed64(state.time - now)
+        # only a backward time step leaves S beyond t + tau: the route is idle
+        if ahead > tau:
+            ahead = 0
+        # max(S, t) <= t + tau - c, so a cost above the burst never passes
+        ahead = max(ahead, 0)
+        if ahead > tau - charge:
+            return False
+        state.time = (now + ahead + charge) & TIME_MASK
         return True
 
     def mac_check(self, action, outcome, pdu):

@@ -8,9 +8,9 @@ from cvy_frames import CanFrame, CanOut, Pdu, Template, apply_vlan, build_tunnel
 from cvy_model import (REG_ACCEPT_CNT, REG_FREE_CELLS, REG_ID, REG_ST_CMD, REG_ST_FRESH0,
                        REG_ST_GEN, REG_TBL_ACT0, REG_TBL_CMD, REG_TBL_HASH, REG_TBL_KEY0,
                        REG_TBL_KEY1, REG_TUN_CFG, REG_TUN_CTRL, RSN_LENGTH, RSN_MAC,
-                       RSN_NO_ROUTE, RSN_REPLACED, RSN_RX_ERROR, RSN_TUN_FORMAT, ST_OP_INIT,
+                       RSN_NO_ROUTE, RSN_NONE, RSN_REPLACED, RSN_RX_ERROR, RSN_TUN_FORMAT, ST_OP_INIT,
                        ST_OP_READ, TBL_OP_READ, TBL_OP_WRITE, TBL_TGT_DEFAULT, TBL_TGT_EXACT,
-                       CvyModel, drop_cnt_reg, st_cmd, tbl_cmd)
+                       CvyModel, Outcome, drop_cnt_reg, st_cmd, tbl_cmd)
 from cvy_tables import (HIT_DEFAULT, HIT_EXACT, HIT_NONE, HIT_TERN, Action, CuckooPlacer,
                         Tables, candidate_slots, can_key, eth_key, hash0, hash1)
 
@@ -191,10 +191,7 @@ def test_scoreboard_packing_rules():
     def fill():
         board = Scoreboard()
         for pdu in pdus:
-            outcome = type("O", (), {})()
-            outcome.source, outcome.kind, outcome.eth_class = 1, "pdu", 0
-            outcome.deliveries = {16: pdu}
-            board.add(outcome)
+            board.add(Outcome(1, "pdu", RSN_NONE, deliveries={16: pdu}))
         return board
 
     legal = [build_tunnel_frame(template, pdus[:2]), build_tunnel_frame(template, pdus[2:])]
@@ -215,3 +212,31 @@ def test_scoreboard_packing_rules():
     wrong_mac = Template(dmac=0x0200000000AC, smac=0x0200000000BB, etype=0x88B5)
     errors, _, _ = fill().check_eth_port(0, [build_tunnel_frame(wrong_mac, pdus)], template, pack=True)
     assert any("differs from the template" in error for error in errors)
+
+
+def test_scoreboard_delayed_order():
+    frames = [bytes([0x02] + [0] * 11) + b"\x12\x34" + bytes([index]) * 50 for index in range(4)]
+
+    def fill(dues):
+        board = Scoreboard()
+        for frame, due in zip(frames, dues):
+            outcome = Outcome(17, "eth", RSN_NONE, deliveries={16: frame})
+            if due is not None:
+                outcome.delay, outcome.due = 500, due
+            board.add(outcome)
+        return board
+
+    template = Template()
+    # delayed frames leave by due time, immediate ones by commit order
+    errors, _, _ = fill([None, 9000, None, 5000]).check_eth_port(
+        0, [frames[0], frames[2], frames[3], frames[1]], template, pack=False)
+    assert errors == []
+    errors, _, _ = fill([None, 9000, None, 5000]).check_eth_port(
+        0, [frames[0], frames[2], frames[1], frames[3]], template, pack=False)
+    assert any("due at 5000" in error for error in errors)
+    errors, _, _ = fill([None, 5001, None, 5000]).check_eth_port(
+        0, [frames[0], frames[2], frames[1], frames[3]], template, pack=False)
+    assert errors == []
+    errors, _, _ = fill([None, None, 100, None]).check_eth_port(
+        0, [frames[1], frames[0], frames[2], frames[3]], template, pack=False)
+    assert any("out of order" in error for error in errors)

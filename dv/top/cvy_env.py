@@ -9,20 +9,22 @@ from cocotb.triggers import (ClockCycles, Event, FallingEdge, RisingEdge, SimTim
                              with_timeout)
 from cocotb.utils import get_sim_time, get_time_from_sim_steps
 from cocotbext.apb import ApbBus, ApbMaster
-from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
+from cocotbext.axi import AxiStreamBus, AxiStreamSink
 
 import model_path  # noqa: F401
 from cvy_check import Scoreboard
 from cvy_frames import CanFrame, CanOut, can_beats, dlc_to_length, length_to_dlc
 from cvy_model import (NUM_REASON, REG_ACCEPT_CNT, REG_FREE_CELLS, REG_PORT_SPEED, REG_ST_CMD,
-                       REG_ST_GEN, REG_STATUS, REG_TBL_ACT0, REG_TBL_CMD, REG_TBL_KEY0,
-                       REG_TBL_KEY1, REG_TBL_MASK0, REG_TBL_MASK1, RSN_EGR_FULL, ST_OP_INIT,
-                       ST_OP_READ, STATUS_CMD_BUSY, STATUS_INIT_DONE, STATUS_ST_BUSY,
+                       REG_ST_GEN, REG_ST_TIME0, REG_ST_TIME1, REG_STATUS, REG_TBL_ACT0,
+                       REG_TBL_CMD, REG_TBL_KEY0, REG_TBL_KEY1, REG_TBL_MASK0, REG_TBL_MASK1,
+                       ST_OP_INIT, ST_OP_READ, STATUS_CMD_BUSY, STATUS_INIT_DONE, STATUS_ST_BUSY,
                        TBL_OP_INVALIDATE, TBL_OP_WRITE, CvyModel, drop_cnt_reg, port_reg, st_cmd,
                        tbl_cmd, txdrop_cnt_reg)
 from cvy_tables import NUM_CAN, NUM_PORT, PORT_ETH0
 
 CLOCK_PS = 1667
+# the time base adds 1 ns and 43691/65536 ns every cycle
+FRAC_STEP = 43691
 REASON_NAMES = ("accepted", "no route", "rate", "MAC", "freshness", "route replaced", "RX error",
                 "tunnel format", "length", "secured PDU too short", "invalid key", "buffer full",
                 "reorder queue full", "egress full")
@@ -40,6 +42,35 @@ def sim_ns():
 
 def get_sim_time_ns(steps):
     return get_time_from_sim_steps(steps, "ns")
+
+
+def sim_cycle(steps=None):
+    """Number of the rising edge at or before a simulation time; edges fall
+    half a period after every multiple of the period."""
+    if steps is None:
+        return int(get_sim_time("ps")) // CLOCK_PS
+    return int(get_time_from_sim_steps(steps, "ps")) // CLOCK_PS
+
+
+def time_after(ns, frac, cycles):
+    """time_ns seen cycles edges after an edge that saw (ns, frac), when the
+    time base runs freely."""
+    return ns + cycles + (frac + cycles * FRAC_STEP) // 65536
+
+
+def cycles_until(ns, frac, target):
+    """Edges after one that saw (ns, frac) until time_ns first reaches
+    target."""
+    if ns >= target:
+        return 0
+    low, high = 0, target - ns
+    while low < high:
+        middle = (low + high) // 2
+        if time_after(ns, frac, middle) >= target:
+            high = middle
+        else:
+            low = middle + 1
+    return low
 
 
 def bits_of(mask):
@@ -61,8 +92,9 @@ class CanRxDriver:
     beat until can_rx_ready takes it, then waits its gap before the next
     frame."""
 
-    def __init__(self, dut):
+    def __init__(self, dut, on_frame=None):
         self.dut = dut
+        self.on_frame = on_frame
         self.queues = [deque() for _ in range(NUM_CAN)]
         self.active = [None] * NUM_CAN
         self.hold_until = [0] * NUM_CAN
@@ -76,8 +108,8 @@ class CanRxDriver:
         self._drive_all()
         self.task = cocotb.start_soon(self._run())
 
-    def send(self, bus, frame, gap=0):
-        self.queues[bus].append((frame, gap))
+    def send(self, bus, frame, gap=0, outcome=None):
+        self.queues[bus].append((frame, gap, outcome))
         self.idle_event.clear()
         self.wake.set()
 
@@ -131,8 +163,16 @@ class CanRxDriver:
                 state = self.active[bus]
                 if state[2] == 0:
                     state[0].start_ns = sim_ns()
+                    state[0].accepted_ns = as_int(self.dut.time_ns)
+                    state[0].start_cycle = sim_cycle()
                 state[2] += 1
                 if state[2] == len(state[1]):
+                    frame = state[0]
+                    frame.end = as_int(self.dut.time_ns)
+                    frame.end_frac = as_int(self.dut.time_frac)
+                    frame.end_cycle = sim_cycle()
+                    if self.on_frame is not None:
+                        self.on_frame(bus, frame, state[4])
                     self.active[bus] = None
                     self.valid &= ~(1 << bus)
                     self.last &= ~(1 << bus)
@@ -143,9 +183,9 @@ class CanRxDriver:
                         self.last |= 1 << bus
             for bus in range(NUM_CAN):
                 if self.active[bus] is None and self.queues[bus] and cycle >= self.hold_until[bus]:
-                    frame, gap = self.queues[bus].popleft()
+                    frame, gap, outcome = self.queues[bus].popleft()
                     words = frame.beat_data()
-                    self.active[bus] = [frame, words, 0, gap]
+                    self.active[bus] = [frame, words, 0, gap, outcome]
                     self.header[bus] = (frame.ident, frame.ide, frame.fdf, frame.brs, frame.esi,
                                         frame.dlc, frame.stamp)
                     self.words[bus] = words[0]
@@ -168,6 +208,7 @@ class CanTxSink:
         self.dut = dut
         self.errors = errors
         self.frames = [[] for _ in range(NUM_CAN)]
+        self.starts = [[] for _ in range(NUM_CAN)]
         self.partial = [None] * NUM_CAN
         self.closed = [False] * NUM_CAN
         self.cut = [False] * NUM_CAN
@@ -181,8 +222,12 @@ class CanTxSink:
 
     def new_epoch(self):
         self.cut = [partial is not None for partial in self.partial]
-        self.frames = [[] for _ in range(NUM_CAN)]
+        self.clear()
         self.closed = [False] * NUM_CAN
+
+    def clear(self):
+        self.frames = [[] for _ in range(NUM_CAN)]
+        self.starts = [[] for _ in range(NUM_CAN)]
 
     def set_ready(self, bus, pattern):
         """pattern: None for always ready, else an iterator of bools."""
@@ -212,7 +257,7 @@ class CanTxSink:
         word = data >> 64 * bus & ((1 << 64) - 1)
         partial = self.partial[bus]
         if partial is None:
-            partial = self.partial[bus] = [header, []]
+            partial = self.partial[bus] = [header, [], sim_ns()]
         elif partial[0] != header and not (last >> bus & 1 and error >> bus & 1):
             self.errors.append("can%d: header changed within a frame: %s then %s"
                                % (bus, partial[0], header))
@@ -246,6 +291,7 @@ class CanTxSink:
         if not ide:
             ident &= 0x7FF
         self.frames[bus].append(CanOut(ident, ide, fdf, brs, esi, raw[:length]))
+        self.starts[bus].append(partial[2])
 
     async def _run(self):
         clock = RisingEdge(self.dut.clk)
@@ -304,7 +350,7 @@ class EthTxMonitor:
         self.frames = []
         self.times = []
         self.starts = []
-        self.stalled = self.sink.pause or self.sink._pause_generator is not None
+        self.stalled = self.env.holding or self.env.eth_patterns[self.port] is not None
 
     async def _run(self):
         errors = self.env.errors
@@ -339,6 +385,158 @@ class EthTxMonitor:
             self.starts.append(get_sim_time_ns(frame.sim_time_start))
 
 
+class EthRxItem:
+    """One frame for an Ethernet receive port. at asks for the first beat
+    to be taken in the cycle whose time_ns equals it."""
+
+    def __init__(self, frame, error=False, gap=0, outcomes=None, at=None):
+        self.frame = bytes(frame)
+        self.error = error
+        self.gap = gap
+        self.outcomes = outcomes
+        self.at = at
+        self.start = self.end = self.end_frac = None
+        self.start_cycle = self.end_cycle = None
+
+    def beats(self):
+        data = self.frame
+        beats = []
+        for offset in range(0, len(data), 8):
+            chunk = data[offset:offset + 8]
+            last = offset + 8 >= len(data)
+            beats.append((int.from_bytes(chunk, "little"), (1 << len(chunk)) - 1, int(last),
+                          int(last and self.error)))
+        return beats
+
+
+class EthRxDriver:
+    """Drives the four Ethernet receive ports, one beat every three cycles
+    as a MAC delivers them, and stamps every frame with time_ns in the
+    cycles its first and last beats were taken."""
+
+    def __init__(self, dut, errors, on_frame):
+        self.dut = dut
+        self.errors = errors
+        self.on_frame = on_frame
+        self.queues = [deque() for _ in range(NUM_ETH)]
+        self.active = [None] * NUM_ETH
+        self.driven = [False] * NUM_ETH
+        self.next_cycle = [0] * NUM_ETH
+        self.start_at = [None] * NUM_ETH
+        self.handles = []
+        for port in range(NUM_ETH):
+            self.handles.append({name: getattr(dut, "eth%d_rx_%s" % (port, name))
+                                 for name in ("tdata", "tkeep", "tvalid", "tready", "tlast", "tuser")})
+        self.wake = Event()
+        self.idle_event = Event()
+        self.idle_event.set()
+        self.task = cocotb.start_soon(self._run())
+
+    def send(self, port, item):
+        self.queues[port].append(item)
+        self.idle_event.clear()
+        self.wake.set()
+
+    def idle(self):
+        return not any(self.queues) and not any(self.active)
+
+    def port_idle(self, port):
+        return not self.queues[port] and self.active[port] is None
+
+    def clear(self):
+        for port in range(NUM_ETH):
+            self.queues[port].clear()
+            self.active[port] = None
+            self.start_at[port] = None
+            self._drive(port, None)
+        self.idle_event.set()
+
+    def _drive(self, port, beat):
+        handles = self.handles[port]
+        if beat is None:
+            if self.driven[port]:
+                handles["tvalid"].value = 0
+                handles["tlast"].value = 0
+                self.driven[port] = False
+            return
+        data, keep, last, user = beat
+        handles["tdata"].value = data
+        handles["tkeep"].value = keep
+        handles["tlast"].value = last
+        handles["tuser"].value = user
+        handles["tvalid"].value = 1
+        self.driven[port] = True
+
+    def _schedule(self, port, cycle):
+        """Picks the next frame of port and returns the cycle in which its
+        first beat must be driven."""
+        item = self.queues[port][0]
+        if item.at is None:
+            return max(cycle, self.next_cycle[port])
+        ns = as_int(self.dut.time_ns)
+        frac = as_int(self.dut.time_frac)
+        # driven after this edge, the beat is taken one edge later
+        earliest = max(1, self.next_cycle[port] - cycle + 1)
+        ahead = cycles_until(ns, frac, item.at)
+        if ahead < earliest or time_after(ns, frac, ahead) != item.at:
+            self.errors.append("eth%d: time %d cannot be hit from time %d (%d cycles at the earliest)"
+                               % (port, item.at, ns, earliest))
+            item.at = None
+            return max(cycle, self.next_cycle[port])
+        return cycle + ahead - 1
+
+    async def _run(self):
+        clock = RisingEdge(self.dut.clk)
+        start_at = self.start_at
+        while True:
+            if self.idle():
+                self.idle_event.set()
+                self.wake.clear()
+                await self.wake.wait()
+                continue
+            await clock
+            cycle = sim_cycle()
+            for port in range(NUM_ETH):
+                state = self.active[port]
+                if state is not None and self.driven[port]:
+                    if not as_int(self.handles[port]["tready"]):
+                        continue
+                    item, beats, index = state
+                    if index == 0:
+                        item.start = as_int(self.dut.time_ns)
+                        item.start_cycle = cycle
+                        if item.at is not None and item.start != item.at:
+                            self.errors.append("eth%d: first beat taken at time %d, %d was planned"
+                                               % (port, item.start, item.at))
+                    index += 1
+                    if index == len(beats):
+                        item.end = as_int(self.dut.time_ns)
+                        item.end_frac = as_int(self.dut.time_frac)
+                        item.end_cycle = cycle
+                        self.active[port] = None
+                        self._drive(port, None)
+                        self.next_cycle[port] = cycle + 2 + item.gap
+                        self.on_frame(port, item)
+                    else:
+                        state[2] = index
+                        self._drive(port, None)
+                        self.next_cycle[port] = cycle + 2
+                    continue
+                if state is not None:
+                    if cycle >= self.next_cycle[port]:
+                        self._drive(port, state[1][state[2]])
+                    continue
+                if not self.queues[port]:
+                    continue
+                if start_at[port] is None:
+                    start_at[port] = self._schedule(port, cycle)
+                if cycle >= start_at[port]:
+                    item = self.queues[port].popleft()
+                    start_at[port] = None
+                    state = self.active[port] = [item, item.beats(), 0]
+                    self._drive(port, state[1][0])
+
+
 class CvyEnv:
     def __init__(self, dut, seed=None):
         self.dut = dut
@@ -349,7 +547,6 @@ class CvyEnv:
         self.model = CvyModel()
         self.board = Scoreboard()
         self.errors = []
-        self.tx_missing = [0] * NUM_PORT
         self.last_activity = 0
         self.coverage = {}
 
@@ -358,6 +555,8 @@ class CvyEnv:
         dut.rst_n.value = Immediate(1)
         cocotb.start_soon(self._power_on_reset())
         dut.time_step.value = Immediate(0)
+        dut.time_load.value = Immediate(0)
+        dut.time_load_ns.value = Immediate(0)
         for port in range(NUM_ETH):
             for name in ("tdata", "tkeep", "tvalid", "tlast", "tuser"):
                 getattr(dut, "eth%d_rx_%s" % (port, name)).value = Immediate(0)
@@ -372,39 +571,25 @@ class CvyEnv:
         self.apb.pslverr_present = False
         self.apb.log.setLevel("WARNING")
 
-        self.sources = []
         self.sinks = []
         self.monitors = []
-        self.senders = []
+        self.eth_patterns = [None] * NUM_ETH
+        self.holding = True
         for port in range(NUM_ETH):
-            source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "eth%d_rx" % port), dut.clk)
             sink = AxiStreamSink(AxiStreamBus.from_prefix(dut, "eth%d_tx" % port), dut.clk)
-            source.set_pause_generator(self._mac_pacing())
-            self.sources.append(source)
             self.sinks.append(sink)
             self.monitors.append(EthTxMonitor(self, port, sink))
-            self.senders.append(deque())
-        self.sender_wake = [Event() for _ in range(NUM_ETH)]
-        self.sender_idle = [Event() for _ in range(NUM_ETH)]
-        for port in range(NUM_ETH):
-            self.sender_idle[port].set()
-            cocotb.start_soon(self._eth_sender(port))
-        self.can_rx = CanRxDriver(dut)
+        self.eth_rx = EthRxDriver(dut, self.errors, self._eth_taken)
+        self.can_rx = CanRxDriver(dut, self._can_taken)
         self.can_tx = CanTxSink(dut, self.errors)
-        self.eth_patterns = [None] * NUM_ETH
         self.powered = False
+        self.epoch = 0
+        self.step_cycles = []
         self.hold_sinks(True)
 
     async def _power_on_reset(self):
         await Timer(1, "ps")
         self.dut.rst_n.value = 0
-
-    @staticmethod
-    def _mac_pacing():
-        while True:
-            yield False
-            yield True
-            yield True
 
     def set_eth_ready(self, port, pattern):
         """pattern: None for always ready, else an iterator of bools."""
@@ -513,19 +698,22 @@ class CvyEnv:
                  (REG_TBL_MASK0, mask & 0xFFFFFFFF), (REG_TBL_MASK1, mask >> 32)]
         words += [(REG_TBL_ACT0 + 4 * word, action >> 32 * word & 0xFFFFFFFF) for word in range(4)]
         for address, value in words:
-            if self.model.regs[address] != value:
+            if self.model.regs[address] != value or address in self.model.undefined:
                 await self.write(address, value)
 
-    async def init_state(self, index):
-        """Runs the init and read state commands and returns the generation
-        that the block reports."""
+    async def init_state(self, index, rate_time=None):
+        """Runs the init and read state commands, with the rate time S when
+        given, and returns the generation that the block reports."""
+        if rate_time is not None:
+            await self.write(REG_ST_TIME0, rate_time & 0xFFFFFFFF)
+            await self.write(REG_ST_TIME1, rate_time >> 32)
         await self.command(REG_ST_CMD, st_cmd(ST_OP_INIT, index))
         await self.command(REG_ST_CMD, st_cmd(ST_OP_READ, index))
         return await self.expect_read(REG_ST_GEN, what="generation of state %d" % index)
 
-    async def install(self, target, index, key, action, mask=0, new_state=True):
+    async def install(self, target, index, key, action, mask=0, new_state=True, rate_time=None):
         if new_state:
-            action.gen = await self.init_state(action.state_idx)
+            action.gen = await self.init_state(action.state_idx, rate_time)
         await self.load_table_regs(key, mask, action.pack())
         await self.command(REG_TBL_CMD, tbl_cmd(TBL_OP_WRITE, target, index))
 
@@ -547,11 +735,7 @@ class CvyEnv:
         checks that every ready and valid output stays low meanwhile."""
         self.dut.rst_n.value = 0
         self.hold_sinks(True)
-        for queue in self.senders:
-            queue.clear()
-        for source in self.sources:
-            source.clear()
-            source.assert_reset(True)
+        self.eth_rx.clear()
         self.can_rx.clear()
         for cycle in range(cycles):
             await RisingEdge(self.dut.clk)
@@ -560,11 +744,9 @@ class CvyEnv:
             # acts at the first clock edge, so a random start state shows there
             if loud and (self.powered or cycle > 0):
                 self.errors.append("in reset cycle %d of %d: %s" % (cycle + 1, cycles, ", ".join(loud)))
-        for source in self.sources:
-            source.assert_reset(False)
         self.model.reset()
+        self.epoch = 0
         self.board = Scoreboard()
-        self.tx_missing = [0] * NUM_PORT
         for monitor in self.monitors:
             monitor.new_epoch()
         self.can_tx.new_epoch()
@@ -592,7 +774,7 @@ class CvyEnv:
         for port in range(NUM_ETH):
             frame = bytes([0x02, 0, 0, 0, 0x5A, port]) + bytes([0x02, 0, 0, 0, 0xA5, port]) \
                 + b"\x88\xb6" + bytes(range(50))
-            self._queue_eth(port, frame, False, 0)
+            self.eth_rx.send(port, EthRxItem(frame))
         for bus in range(NUM_CAN):
             self.can_rx.send(bus, CanFrame(0x7E0 + bus, 0, 0, 0, 0, 8, bytes(range(8)), stamp=bus))
         await self.wait_sources()
@@ -602,59 +784,76 @@ class CvyEnv:
                                    % reason)
         await self.expect_read(REG_ACCEPT_CNT, 0, "accepted count after the discarded frames")
 
-    async def pulse_time_step(self):
-        await RisingEdge(self.dut.clk)
-        self.dut.time_step.value = 1
-        await RisingEdge(self.dut.clk)
-        self.dut.time_step.value = 0
+    # time base
+
+    def time_now(self):
+        """(time_ns, time_frac, cycle) as seen at the last edge, when called
+        right after one."""
+        return as_int(self.dut.time_ns), as_int(self.dut.time_frac), sim_cycle()
+
+    def epoch_at(self, cycle):
+        return sum(1 for step in self.step_cycles if step <= cycle) & 3
+
+    async def pulse_time_step(self, jump_to=None):
+        """Pulses time_step, after loading time_ns with jump_to when given;
+        the pulse comes in the first cycle that shows the new time. Returns
+        the cycle of the pulse."""
+        dut = self.dut
+        await RisingEdge(dut.clk)
+        if jump_to is not None:
+            dut.time_load_ns.value = jump_to
+            dut.time_load.value = 1
+            await RisingEdge(dut.clk)
+            dut.time_load.value = 0
+        dut.time_step.value = 1
+        await RisingEdge(dut.clk)
+        step_cycle = sim_cycle()
+        dut.time_step.value = 0
+        self.step_cycles.append(step_cycle)
+        self.epoch = (self.epoch + 1) & 3
+        self.model.time_step()
+        return step_cycle
 
     # stimulus
 
-    def _queue_eth(self, port, frame, error, gap):
-        tuser = [0] * (len(frame) - 1) + [1 if error else 0]
-        self.senders[port].append((AxiStreamFrame(frame, tuser=tuser), gap))
-        self.sender_idle[port].clear()
-        self.sender_wake[port].set()
-
-    async def _eth_sender(self, port):
-        source = self.sources[port]
-        queue = self.senders[port]
-        while True:
-            if not queue:
-                self.sender_idle[port].set()
-                self.sender_wake[port].clear()
-                await self.sender_wake[port].wait()
-                continue
-            frame, gap = queue.popleft()
-            await source.send(frame)
-            await source.wait()
-            if gap:
-                await ClockCycles(self.dut.clk, gap)
-
-    def send_eth(self, port, frame, error=False, gap=0):
-        outcomes = self.model.eth_ingress(port, frame, error)
-        for outcome in outcomes:
-            self.board.add(outcome)
-        self._queue_eth(port, frame, error, gap)
+    def send_eth(self, port, frame, error=False, gap=0, at=None):
+        """Queues a frame; its outcomes are returned at once and committed
+        in the model when the port has taken the last beat."""
+        outcomes = self.model.eth_parse(port, frame, error)
+        self.eth_rx.send(port, EthRxItem(frame, error, gap, outcomes, at))
         return outcomes
 
+    def _eth_taken(self, port, item):
+        if item.outcomes is None:
+            return
+        epoch = self.epoch_at(item.end_cycle)
+        self.model.eth_commit(item.outcomes, item.start, item.end, epoch, item.start)
+        for outcome in item.outcomes:
+            outcome.end_frac = item.end_frac
+            outcome.end_cycle = item.end_cycle
+            self.board.add(outcome)
+
     def send_can(self, bus, frame, gap=0):
-        outcome = self.model.can_ingress(bus, frame)
-        self.board.add(outcome)
-        self.can_rx.send(bus, frame, gap)
+        outcome = self.model.can_parse(bus, frame)
+        self.can_rx.send(bus, frame, gap, outcome)
         return outcome
+
+    def _can_taken(self, bus, frame, outcome):
+        if outcome is None:
+            return
+        self.model.can_commit(outcome, frame.end, self.epoch_at(frame.end_cycle), frame.accepted_ns)
+        outcome.end_frac = frame.end_frac
+        outcome.end_cycle = frame.end_cycle
+        self.board.add(outcome)
 
     async def wait_sources(self, limit_ns=150000):
         """Waits until every frame queued for the receive ports was taken."""
         try:
-            for port in range(NUM_ETH):
-                await with_timeout(self.sender_idle[port].wait(), limit_ns, "ns")
-                await with_timeout(self.sources[port].wait(), limit_ns, "ns")
+            await with_timeout(self.eth_rx.idle_event.wait(), limit_ns, "ns")
             await with_timeout(self.can_rx.idle_event.wait(), limit_ns, "ns")
         except SimTimeoutError:
-            stuck = ["eth%d: %d frames" % (port, len(self.senders[port]) + self.sources[port].count())
-                     for port in range(NUM_ETH) if not self.sender_idle[port].is_set()
-                     or not self.sources[port].idle()]
+            stuck = ["eth%d: %d frames" % (port, len(self.eth_rx.queues[port]) + bool(self.eth_rx.active[port]))
+                     for port in range(NUM_ETH) if not self.eth_rx.port_idle(port)]
             stuck += ["can%d: %d frames" % (bus, len(self.can_rx.queues[bus]) + bool(self.can_rx.active[bus]))
                       for bus in range(NUM_CAN) if self.can_rx.queues[bus] or self.can_rx.active[bus]]
             self.errors.append("receive ports stopped taking frames: %s" % ", ".join(stuck))
@@ -683,41 +882,57 @@ class CvyEnv:
     def received(self):
         return [monitor.frames for monitor in self.monitors], self.can_tx.frames
 
+    @property
+    def tx_missing(self):
+        return self.model.txdrop_cnt
+
     async def check_traffic(self, allow_tx_drops=False, eager=False):
         """Compares everything sent since the last check with the model and
         the counters with the model's; returns the list of errors."""
         self.cover_outcomes()
         eth_frames, can_frames = self.received()
-        errors, missing = self.board.check_all(eth_frames, can_frames, self.model.templates(),
-                                               [self.model.pack_enabled(p) for p in range(NUM_ETH)],
-                                               eager)
+        errors, missing = self.board.check_all(
+            eth_frames, can_frames, self.model.templates(),
+            [self.model.pack_enabled(p) for p in range(NUM_ETH)], eager,
+            [monitor.starts for monitor in self.monitors], self.can_tx.starts)
         for egress in range(NUM_PORT):
-            self.tx_missing[egress] += missing[egress]
+            for item in missing[egress]:
+                self.model.tx_drop(egress, item.outcome, item.outcome.end or 0)
             if missing[egress] and not allow_tx_drops:
                 errors.append("egress %d: %d expected frames or PDUs never sent"
-                              % (egress, missing[egress]))
-        for egress in range(NUM_PORT):
-            value = await self.read(txdrop_cnt_reg(egress))
-            if value != self.tx_missing[egress]:
-                errors.append("TXDROP_CNT[%d] = %d, expected %d (frames or PDUs missing there)"
-                              % (egress, value, self.tx_missing[egress]))
-        for reason in range(1, NUM_REASON):
-            expected = self.model.drop_cnt[reason]
-            if reason == RSN_EGR_FULL:
-                expected += sum(self.tx_missing)
-            value = await self.read(drop_cnt_reg(reason))
-            if value != expected:
-                errors.append("DROP_CNT[%d] = %d, expected %d" % (reason, value, expected))
-        value = await self.read(REG_ACCEPT_CNT)
-        if value != self.model.accept_cnt:
-            errors.append("ACCEPT_CNT = %d, expected %d" % (value, self.model.accept_cnt))
+                              % (egress, len(missing[egress])))
+        errors += await self.check_counters()
         errors += self.check_pacing()
         self.last_tunnel_frames = self.board.tunnel_frames
+        self.last_board = self.board
         self.board = Scoreboard()
         for monitor in self.monitors:
             monitor.clear()
-        self.can_tx.frames = [[] for _ in range(NUM_CAN)]
+        self.can_tx.clear()
         return errors
+
+    async def check_counters(self):
+        errors = []
+        for egress in range(NUM_PORT):
+            value = await self.read(txdrop_cnt_reg(egress))
+            if value != self.model.txdrop_cnt[egress]:
+                errors.append("TXDROP_CNT[%d] = %d, expected %d (frames or PDUs missing there)"
+                              % (egress, value, self.model.txdrop_cnt[egress]))
+        for reason in range(1, NUM_REASON):
+            value = await self.read(drop_cnt_reg(reason))
+            if value != self.model.drop_cnt[reason]:
+                errors.append("DROP_CNT[%d] = %d, expected %d" % (reason, value, self.model.drop_cnt[reason]))
+        value = await self.read(REG_ACCEPT_CNT)
+        if value != self.model.accept_cnt:
+            errors.append("ACCEPT_CNT = %d, expected %d" % (value, self.model.accept_cnt))
+        return errors
+
+    async def read_state_time(self, index):
+        """Reads the rate time S of a route state through a state read."""
+        await self.command(REG_ST_CMD, st_cmd(ST_OP_READ, index))
+        low = await self.read(REG_ST_TIME0)
+        high = await self.read(REG_ST_TIME1)
+        return high << 32 | low
 
     def check_pacing(self):
         """The next frame of a port never starts before the previous one has

@@ -92,6 +92,15 @@ class Routes:
         self.moves += 1
         self.env.cover("exact entry moved")
 
+    async def restart(self, key, action, rate_time=0):
+        """Installs the exact route of key again on a fresh route state
+        whose rate time is rate_time."""
+        await self.env.install(TBL_TGT_EXACT, self.placer.slot_of(key), key, action, rate_time=rate_time)
+        self.exact_keys[key] = action
+
+    async def restart_default(self, index, action, rate_time=0):
+        await self.env.install(TBL_TGT_DEFAULT, index, 0, action, rate_time=rate_time)
+
     async def ternary(self, index, value, mask, action):
         self.tern_indexes.add(index)
         await self.env.install(TBL_TGT_TERN, index, value, action, mask=mask)

@@ -1,8 +1,10 @@
 import random
 
 from cvy_env import NUM_ETH
-from cvy_model import (NUM_REASON, REG_ACCEPT_CNT, REG_ID, REG_IRQ_STATUS, REG_ST_GEN,
-                       REG_TBL_HASH, REG_VERSION, RW_REGISTERS, drop_cnt_reg, txdrop_cnt_reg)
+from cvy_model import (NUM_REASON, REG_ACCEPT_CNT, REG_ID, REG_IRQ_STATUS, REG_LOG_COUNT,
+                       REG_LOG_ENTRY0, REG_LOG_ENTRY1, REG_LOG_ENTRY2, REG_LOG_LOST, REG_LOG_POP,
+                       REG_ST_GEN, REG_TBL_HASH, REG_VERSION, RW_REGISTERS, drop_cnt_reg,
+                       txdrop_cnt_reg)
 from cvy_tables import NUM_CAN, NUM_PORT
 
 
@@ -46,7 +48,9 @@ async def check_reset_values(env, skip=()):
     for address in sorted(RW_REGISTERS):
         if address not in skip:
             await env.expect_read(address, what="reset value")
-    for address in (REG_ID, REG_VERSION, REG_IRQ_STATUS, REG_ST_GEN, REG_TBL_HASH, REG_ACCEPT_CNT):
+    for address in (REG_ID, REG_VERSION, REG_IRQ_STATUS, REG_ST_GEN, REG_TBL_HASH, REG_ACCEPT_CNT,
+                    REG_LOG_COUNT, REG_LOG_LOST, REG_LOG_POP, REG_LOG_ENTRY0, REG_LOG_ENTRY1,
+                    REG_LOG_ENTRY2):
         await env.expect_read(address, what="reset value")
     for reason in range(1, NUM_REASON):
         await env.expect_read(drop_cnt_reg(reason), what="reset value")

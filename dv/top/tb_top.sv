@@ -90,9 +90,11 @@ module tb_top;
   logic [FRAC_W-1:0] time_frac;
 
   // time base: 1 2/3 ns for every cycle of 600 MHz, in nanoseconds and
-  // 1/65536 ns
+  // 1/65536 ns; the test loads a new time to model a resynchronization
   localparam logic [FRAC_W-1:0] FracStep = 16'd43691;
   logic [FRAC_W:0] frac_sum;
+  logic time_load;
+  logic [TIME_W-1:0] time_load_ns;
 
   assign frac_sum = {1'b0, time_frac} + {1'b0, FracStep};
 
@@ -102,8 +104,13 @@ module tb_top;
   end
 
   always @(posedge clk) begin
-    time_frac <= frac_sum[FRAC_W-1:0];
-    time_ns   <= time_ns + 64'd1 + {{(TIME_W - 1) {1'b0}}, frac_sum[FRAC_W]};
+    if (time_load) begin
+      time_frac <= '0;
+      time_ns   <= time_load_ns;
+    end else begin
+      time_frac <= frac_sum[FRAC_W-1:0];
+      time_ns   <= time_ns + 64'd1 + {{(TIME_W - 1) {1'b0}}, frac_sum[FRAC_W]};
+    end
   end
 
   cvy_top dut (

@@ -1,23 +1,38 @@
 import cocotb
-from cocotb.triggers import ClockCycles, FallingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
 from cvy_env import CvyEnv, as_int
 from cvy_scenarios import check_reset_values
-from cvy_model import (COMMAND_REGISTERS, IRQ_CMD_DONE, READ_BACK_REGISTERS,
-                       REG_FREE_CELLS, REG_ID, REG_IRQ_ENABLE, REG_IRQ_STATUS,
+from cvy_model import (COMMAND_REGISTERS, IRQ_ALL, IRQ_CMD_DONE, IRQ_TIME_STEP, READ_BACK_REGISTERS,
+                       REG_FREE_CELLS, REG_ID, REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_LOG_COUNT,
+                       REG_LOG_ENTRY0, REG_LOG_ENTRY1, REG_LOG_ENTRY2, REG_LOG_LOST, REG_LOG_POP,
                        REG_ST_CMD, REG_ST_FRESH0, REG_ST_FRESH1, REG_ST_GEN, REG_ST_TIME0,
                        REG_ST_TIME1, REG_STATUS, REG_TBL_CMD, REG_TBL_HASH, REG_TBL_KEY0,
                        REG_TBL_KEY1, REG_TUN_FLUSH, RO_REGISTERS, RW_REGISTERS,
-                       ST_OP_INIT, ST_OP_READ, STATUS_CMD_VALID, STATUS_INIT_DONE, TBL_OP_INVALIDATE,
+                       ST_OP_INIT, ST_OP_READ, STATUS_CMD_BUSY, STATUS_CMD_VALID, STATUS_INIT_DONE,
+                       STATUS_ST_BUSY, TBL_OP_INVALIDATE,
                        TBL_OP_READ, TBL_OP_WRITE, TBL_TGT_DEFAULT, TBL_TGT_EXACT, TBL_TGT_TERN,
                        st_cmd, tbl_cmd)
 from cvy_tables import hash0, hash1
 
 UNMAPPED = (0x0002, 0x0018, 0x001C, 0x002C, 0x0030, 0x00FC, 0x012C, 0x013C, 0x01EC, 0x01FC,
             0x0204, 0x020C, 0x0234, 0x0244, 0x024C, 0x0264, 0x026C, 0x0290, 0x02FC, 0x030C,
-            0x03FC, 0x0400, 0x0438, 0x047C, 0x04D0, 0x04EC, 0x04F4, 0x0500, 0x1000, 0x8000,
-            0xFFFC)
+            0x03FC, 0x0400, 0x0438, 0x047C, 0x04D0, 0x04EC, 0x04F4, 0x0500, 0x07FC, 0x080C,
+            0x081C, 0x0820, 0x1000, 0x8000, 0xFFFC)
 STATUS_STABLE = STATUS_INIT_DONE | STATUS_CMD_VALID
+
+
+async def step_in_access_phase(env, address):
+    """Pulses time_step in the access phase of the next write to address."""
+    dut = env.dut
+    while True:
+        await RisingEdge(dut.clk)
+        if (as_int(dut.apb_psel) and not as_int(dut.apb_penable) and as_int(dut.apb_pwrite)
+                and as_int(dut.apb_paddr) == address):
+            break
+    dut.time_step.value = 1
+    await RisingEdge(dut.clk)
+    dut.time_step.value = 0
 
 
 async def table_round_trip(env, target, index, key, mask, action):
@@ -78,6 +93,10 @@ async def test_register_access(dut):
         after = await env.read(address)
         if address not in (REG_STATUS, REG_FREE_CELLS) and after != before:
             env.errors.append("read-only 0x%04x changed from 0x%08x to 0x%08x by a write" % (address, before, after))
+    await env.expect_read(REG_LOG_POP, 0, "LOG_POP, write-only")
+    await env.write(REG_LOG_POP, rng.getrandbits(32))
+    for address in (REG_LOG_COUNT, REG_LOG_LOST, REG_LOG_ENTRY0, REG_LOG_ENTRY1, REG_LOG_ENTRY2):
+        await env.expect_read(address, 0, "drop log after a pop of the empty log")
     for address in UNMAPPED:
         data = await env.read(address)
         if data != 0:
@@ -90,17 +109,19 @@ async def test_register_access(dut):
         await env.write(REG_TBL_KEY1, key >> 32)
         await env.expect_read(REG_TBL_HASH, hash0(key) | hash1(key) << 16, "TBL_HASH of 0x%011x" % key)
 
-    # wait for INIT_DONE with a command right behind every status read
+    # wait for INIT_DONE with a command right behind every status read; once
+    # one is accepted, the next reads show it busy and refusals are legal
     pending_accept = False
     statuses = []
     for _ in range(4000):
         (status, _), (_, refused) = await env.access_sequence(
             [(False, REG_STATUS, 0, 0), (True, REG_TBL_CMD, tbl_cmd(TBL_OP_READ, TBL_TGT_DEFAULT, 0), 0xF)])
         done = bool(status & STATUS_INIT_DONE)
+        idle = not status & (STATUS_CMD_BUSY | STATUS_ST_BUSY)
         statuses.append(status)
         if pending_accept and not done:
             env.errors.append("a command was accepted while INIT_DONE was still low")
-        if done and refused:
+        if done and idle and refused:
             env.errors.append("TBL_CMD write right after a STATUS read of 0x%x was refused (STATUS "
                               "before: %s)" % (status, ", ".join("0x%x" % value for value in statuses[-4:-1])))
         if not refused:
@@ -109,6 +130,8 @@ async def test_register_access(dut):
             pending_accept = not done
             if done:
                 break
+        elif done and not idle:
+            env.cover("command refused while the one before was busy")
     else:
         env.errors.append("INIT_DONE never set")
     env.cover("command accepted right after INIT_DONE")
@@ -135,6 +158,32 @@ async def test_register_access(dut):
     await env.command(REG_TBL_CMD, tbl_cmd(TBL_OP_READ, TBL_TGT_DEFAULT, 3))
     if as_int(dut.irq):
         env.errors.append("irq high with IRQ_ENABLE clear")
+
+    # TIME_STEP: set by the pulse, cleared by a write of one, and kept set
+    # by a pulse in the access phase of that write
+    await env.write(REG_IRQ_STATUS, IRQ_ALL)
+    await env.write(REG_IRQ_ENABLE, IRQ_TIME_STEP)
+    await env.pulse_time_step()
+    await ClockCycles(dut.clk, 2)
+    await env.expect_read(REG_IRQ_STATUS, IRQ_TIME_STEP, "IRQ_STATUS after a time step")
+    if not as_int(dut.irq):
+        env.errors.append("irq low with TIME_STEP set and enabled")
+    await env.write(REG_IRQ_STATUS, IRQ_ALL & ~IRQ_TIME_STEP)
+    await env.expect_read(REG_IRQ_STATUS, IRQ_TIME_STEP, "IRQ_STATUS after clearing other bits")
+    await env.write(REG_IRQ_STATUS, IRQ_TIME_STEP)
+    await env.expect_read(REG_IRQ_STATUS, 0, "IRQ_STATUS after clearing TIME_STEP")
+    if as_int(dut.irq):
+        env.errors.append("irq high after TIME_STEP was cleared")
+    await env.pulse_time_step()
+    stepper = cocotb.start_soon(step_in_access_phase(env, REG_IRQ_STATUS))
+    _, error = await env.access(True, REG_IRQ_STATUS, IRQ_TIME_STEP)
+    await stepper
+    model.write(REG_IRQ_STATUS, IRQ_TIME_STEP)
+    model.time_step()
+    await env.expect_read(REG_IRQ_STATUS, IRQ_TIME_STEP,
+                          "IRQ_STATUS after a time step in the access phase of its clearing write")
+    await env.write(REG_IRQ_STATUS, IRQ_ALL)
+    await env.write(REG_IRQ_ENABLE, 0)
 
     # state commands: generations count up, values load and read back
     for index in (0, 4183, rng.randrange(1, 4183)):

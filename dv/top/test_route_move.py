@@ -44,7 +44,7 @@ async def test_route_moves_under_traffic(dut):
                 env.send_can(source, traffic.can_frame(ide=0, ident=fields["ident"]), gap=rng.randrange(100, 400))
 
     moves = 0
-    while not all(sender.is_set() for sender in env.sender_idle) or not env.can_rx.idle():
+    while not env.eth_rx.idle() or not env.can_rx.idle():
         kind, _, key, _ = rng.choice(flows)
         current = routes.placer.slot_of(key)
         targets = [slot for slot in candidate_slots(key) if slot != current and slot not in routes.placer.owner]
