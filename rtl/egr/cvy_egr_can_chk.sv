@@ -1,5 +1,5 @@
 module cvy_egr_can_chk #(
-    parameter DROP_PTR_W = 4
+    parameter DROP_PTR_W = 7
 ) (
     clk,
     rst_n,
@@ -287,7 +287,9 @@ module cvy_egr_can_chk #(
 
 endmodule
 
-bind cvy_egr_can cvy_egr_can_chk u_chk (
+bind cvy_egr_can cvy_egr_can_chk #(
+    .DROP_PTR_W(CAN_DROP_PTR_W)
+) u_chk (
     .clk(clk),
     .rst_n(rst_n),
     .enq_valid(enq_valid),

@@ -16,8 +16,9 @@ module cvy_egr_can_dec (
   // Drops arrive at up to one per cycle and are never refused, so they wait
   // here for the shared decrement port. Sixteen covers a burst of drops
   // while the port serves other egresses.
-  localparam DROP_DEPTH = 16;
-  localparam DROP_PTR_W = 4;
+  // deep enough for a burst of 128 commits to a full queue
+  localparam DROP_DEPTH = CAN_DROP_DEPTH;
+  localparam DROP_PTR_W = CAN_DROP_PTR_W;
 
   input clk;
   input rst_n;
