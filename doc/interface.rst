@@ -242,9 +242,13 @@ frame's end are pad and are ignored. The format check fails for a count of
 0 or above 32, a bus number above 15, a length that is not a valid CAN
 length for the flags (0 to 8 for a classical PDU, one of 0 to 8, 12, 16,
 20, 24, 32, 48 or 64 for an FD PDU), a PDU that runs past the frame's end,
-or, in UDP encapsulation, a wrong IPv4 header checksum. When it fails, every
-PDU of the frame is dropped as tunnel format. A tunnel frame forms keys
-only for its PDUs.
+or, in UDP encapsulation, a wrong IPv4 header checksum. A tunnel frame
+forms keys only for its PDUs. When the check fails, each PDU whose header
+passed it forms a key and is dropped as tunnel format, a PDU whose data
+runs past the frame's end included. The PDU whose header failed and every
+PDU after it form no key. When no PDU formed a key (a bad count, a wrong
+checksum, or a failure in the first header), the frame counts as one
+tunnel-format drop.
 
 Keys
 ----

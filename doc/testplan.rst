@@ -133,9 +133,10 @@ below, and the tests avoid the combinations marked as avoided.
    * - point
      - reading
    * - tunnel format drops
-     - a frame that fails the check counts one drop for each PDU up to and
-       including the one that failed, one drop for a count of 0 or above 32,
-       and one for every declared PDU when only the IPv4 checksum is wrong
+     - settled in the specification: one drop for each PDU whose header
+       passed the check (a PDU whose data runs past the end included), and
+       one drop for the frame when no PDU did (bad count, wrong IPv4
+       checksum, or a failure in the first header)
    * - busy bits
      - ``CMD_BUSY`` and ``ST_BUSY`` show a running command only, so a
        command written in the first cycle after ``INIT_DONE`` is accepted

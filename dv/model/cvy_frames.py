@@ -182,32 +182,33 @@ class TunnelParse:
 
 def parse_tunnel(payload, ip_header_ok=True):
     """Splits a tunnel payload that runs to the frame's end. A failed frame
-    counts one drop for every PDU up to and including the one that failed,
-    one for a bad count, and every declared PDU for a bad IPv4 checksum."""
+    counts one drop for every PDU whose header passed the checks (a PDU whose
+    data runs past the end included), and one drop when no PDU did (a bad
+    count, a bad IPv4 checksum, or a failure in the first header)."""
     if len(payload) < 1:
         return TunnelParse(False, drops=1, error="empty payload", kind="empty")
     count = payload[0]
     if count == 0 or count > TUN_MAX_PDUS:
         return TunnelParse(False, drops=1, error="count %d" % count, kind="count")
+    if not ip_header_ok:
+        return TunnelParse(False, drops=1, error="IPv4 header checksum", kind="checksum")
     pdus = []
     position = 1
     for index in range(count):
         if position + TUN_PDU_HDR > len(payload):
-            return TunnelParse(False, pdus, index + 1, "PDU %d header truncated" % index, "truncated header")
+            return TunnelParse(False, pdus, max(1, index), "PDU %d header truncated" % index, "truncated header")
         bus, word, flags, length, stamp = struct.unpack(">BIBBI", payload[position:position + TUN_PDU_HDR])
         if bus > 15:
-            return TunnelParse(False, pdus, index + 1, "PDU %d bus %d" % (index, bus), "bus")
+            return TunnelParse(False, pdus, max(1, index), "PDU %d bus %d" % (index, bus), "bus")
         fdf = flags & 1
         if not valid_length(length, fdf):
-            return TunnelParse(False, pdus, index + 1, "PDU %d length %d" % (index, length), "length")
+            return TunnelParse(False, pdus, max(1, index), "PDU %d length %d" % (index, length), "length")
         end = position + TUN_PDU_HDR + length
         if end > len(payload):
             return TunnelParse(False, pdus, index + 1, "PDU %d runs past the end" % index, "truncated data")
         pdus.append(Pdu(bus, word >> 31, word & ((1 << 29) - 1), fdf, (flags >> 1) & 1,
                         (flags >> 2) & 1, stamp, bytes(payload[position + TUN_PDU_HDR:end])))
         position = end
-    if not ip_header_ok:
-        return TunnelParse(False, pdus, count, "IPv4 header checksum", "checksum")
     return TunnelParse(True, pdus, 0)
 
 

@@ -139,7 +139,7 @@ def test_forwarding():
     broken = bytearray(build_tunnel_frame(template, pdus))
     broken[14 + 1 + pdus[0].size + 6] = 9
     outcomes = model.eth_ingress(1, bytes(broken))
-    assert [o.reason for o in outcomes] == [RSN_TUN_FORMAT, RSN_TUN_FORMAT]
+    assert [o.reason for o in outcomes] == [RSN_TUN_FORMAT]
 
 
 @pytest.mark.parametrize("tag", [None, Dot1Q, Dot1AD])

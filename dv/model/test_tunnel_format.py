@@ -91,21 +91,21 @@ def test_format_failures():
     classical = Pdu(3, 0, 0x123, 0, 0, 0, 1, bytes(8))
     bad_length = bytes([3]) + pdus[0].encode() + classical.encode(length=9) + pdus[1].encode()
     result = parse_tunnel(bad_length)
-    assert not result.ok and result.drops == 2 and "length" in result.error
+    assert not result.ok and result.drops == 1 and "length" in result.error
     fd = Pdu(3, 0, 0x123, 1, 0, 0, 1, bytes(8))
     assert not parse_tunnel(bytes([1]) + fd.encode(length=10) + bytes(20)).ok
     assert parse_tunnel(bytes([1]) + fd.encode(length=8)).ok
     bad_bus = bytes([2]) + pdus[0].encode() + bytes([16]) + pdus[1].encode()[1:]
     result = parse_tunnel(bad_bus)
-    assert not result.ok and result.drops == 2 and "bus" in result.error
+    assert not result.ok and result.drops == 1 and "bus" in result.error
     truncated = build_tunnel_payload(pdus)[:-1]
     if len(pdus[-1].data):
         result = parse_tunnel(truncated)
         assert not result.ok and result.drops == 4
     short_header = bytes([2]) + pdus[0].encode() + bytes(10)
-    assert parse_tunnel(short_header).drops == 2
+    assert parse_tunnel(short_header).drops == 1
     result = parse_tunnel(good, ip_header_ok=False)
-    assert not result.ok and result.drops == 4
+    assert not result.ok and result.drops == 1
 
 
 def test_udp_detection():
