@@ -35,7 +35,7 @@ PYGPI_PYTHON = $(eval PYGPI_PYTHON := $(call cocotb_config,--python-bin))$(PYGPI
 COCOTB_LIB_DIR = $(eval COCOTB_LIB_DIR := $(call cocotb_config,--lib-dir))$(COCOTB_LIB_DIR)
 COCOTB_SHARE = $(eval COCOTB_SHARE := $(call cocotb_config,--share))$(COCOTB_SHARE)
 
-RESULTS = $(VENV_PYTHON) scripts/results.py
+RESULTS = $(VENV_PYTHON) scripts/results.py --known dv/known_failures.txt
 VERILATOR_LINT := verilator --lint-only --quiet -Wall dv/lint/verilator.vlt
 SLANG_LINT := slang -q --error-limit 0 -Wextra -Werror -f dv/lint/slang.f
 
@@ -128,6 +128,8 @@ VERILATOR_ERROR_PATTERN := ^(\[[0-9]+\] )?%(Error|Fatal)
 VERILATOR_SIM_FLAGS := --vpi --public-flat-rw --prefix Vtop -o Vtop --timescale 1ns/1ps \
 	--assert --timing --coverage-line --x-assign unique --x-initial unique \
 	-Wno-fatal -Wno-lint -Wno-style
+# start values of every variable: 0 zeros, 1 ones, 2 drawn from the seed
+VERILATOR_RESET_VALUES ?= 2
 
 run-unit-verilator-%: run = $(BUILD)/unit-verilator/$*
 run-unit-verilator-%: venv-ready
@@ -141,7 +143,7 @@ run-unit-verilator-%: venv-ready
 	  -f $(run)/files.f $(COCOTB_SHARE)/lib/verilator/verilator.cpp > $(run)/build.log 2>&1 \
 	  || { tail -n 40 $(run)/build.log; exit 1; }
 	@$(call run_logged,$(run),env $(call cocotb_env,$(call unit_top,$*),test_$*,$(run),dv/unit/$*) \
-	  $(run)/obj/Vtop +verilator+seed+$(SEED) +verilator+rand+reset+2 \
+	  $(run)/obj/Vtop +verilator+seed+$(SEED) +verilator+rand+reset+$(VERILATOR_RESET_VALUES) \
 	  +verilator+coverage+file+$(run)/coverage.dat)
 	@if [ -f $(run)/coverage.dat ]; then \
 	  verilator_coverage --annotate $(run)/annotated $(run)/coverage.dat | grep -E '^ +(line|branch) ' || true; fi
@@ -298,3 +300,63 @@ synth:
 	echo "synth $(synth_top): $$(( $$(date +%s) - start )) s"
 	@python3 syn/timing_summary.py $(if $(UNIT),,$(addprefix --unit ,$(SYNTH_INSTANCES))) \
 	  --macros '$(ASAP7_MACROS)' $(run) | tee $(run)/summary.txt
+
+# line and branch coverage on Verilator: every cocotb unit testbench and
+# every top-level test, merged and judged over the shipped RTL
+
+COVERAGE_MIN ?= 90
+COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
+# Coverage runs start from zeros. Verilator is two-state, and a random start
+# value of 0 on a synchronized reset gives the units no reset edge, so RAM
+# checkers without a reset term see random enables at the first clock edge.
+COVERAGE_RESET_VALUES ?= 0
+# Each Verilator build runs its own make outside the job server and splits
+# its C++ into as many files as it has jobs. The unit builds run side by side
+# with few jobs each, and the top, the longest build, starts first with all.
+COVERAGE_BUILD_JOBS ?= 2
+TOP_BUILD_JOBS ?= $(JOBS)
+
+COVERAGE_UNITS = $(foreach unit,$(TEST_UNITS),$(if $(filter pytest,$(call unit_kind,$(unit))),,$(unit)))
+COVERAGE_RUNS = $(addprefix $(BUILD)/unit-verilator/,$(COVERAGE_UNITS)) \
+	$(addprefix $(BUILD)/top-verilator/,$(TOP_TESTS))
+top_verilator = $(BUILD)/top-verilator
+
+# one build of the top for every top-level test
+.PHONY: build-top-verilator
+build-top-verilator: venv-ready
+	@rm -rf $(top_verilator)/obj && mkdir -p $(top_verilator)
+	@$(call require,rtl/include $(top_sources),$(top_verilator)/build.log)
+	@$(call file_list,$(top_sources),$(top_verilator))
+	@echo "top: $(top_top) build on Verilator"
+	@verilator --cc --exe --build -j $(TOP_BUILD_JOBS) -Mdir $(top_verilator)/obj --top-module $(top_top) \
+	  $(VERILATOR_SIM_FLAGS) \
+	  -LDFLAGS "-Wl,-rpath,$(COCOTB_LIB_DIR) -L$(COCOTB_LIB_DIR) -lcocotbvpi_verilator" \
+	  -f $(top_verilator)/files.f $(COCOTB_SHARE)/lib/verilator/verilator.cpp > $(top_verilator)/build.log 2>&1 \
+	  || { tail -n 40 $(top_verilator)/build.log; exit 1; }
+
+run-top-verilator-%: run = $(top_verilator)/$*
+run-top-verilator-%: build-top-verilator
+	@rm -rf $(run) && mkdir -p $(run)
+	@echo "top $*: $(top_top) on Verilator, seed $(SEED)"
+	@$(call run_logged,$(run),env $(call cocotb_env,$(top_top),$*,$(run),dv/top) \
+	  $(top_verilator)/obj/Vtop +verilator+seed+$(SEED) +verilator+rand+reset+$(VERILATOR_RESET_VALUES) \
+	  +verilator+coverage+file+$(run)/coverage.dat)
+
+.PHONY: top-verilator
+top-verilator:
+	@$(if $(TOP_TESTS),$(MAKE) --no-print-directory -k -j $(JOBS) -O $(addprefix run-top-verilator-,$(TOP_TESTS)) || true,echo "no top-level tests in dv/top")
+	@$(RESULTS) --total --error-pattern '$(VERILATOR_ERROR_PATTERN)' \
+	  $(if $(TOP_TESTS),$(addprefix $(top_verilator)/,$(TOP_TESTS)),$(top_verilator)/no-tests-in-dv-top)
+
+.PHONY: coverage
+coverage: venv-ready
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j $(JOBS) -O JOBS=$(COVERAGE_BUILD_JOBS) TOP_BUILD_JOBS=$(JOBS) \
+	  VERILATOR_RESET_VALUES=$(COVERAGE_RESET_VALUES) \
+	  $(addprefix run-top-verilator-,$(TOP_TESTS)) $(addprefix run-unit-verilator-,$(COVERAGE_UNITS)) || true; \
+	echo "coverage runs: $$(( $$(date +%s) - start )) s"
+	@status=0; \
+	$(RESULTS) --total --error-pattern '$(VERILATOR_ERROR_PATTERN)' $(COVERAGE_RUNS) || status=1; \
+	$(VENV_PYTHON) scripts/coverage.py --minimum $(COVERAGE_MIN) --exclusions $(COVERAGE_EXCLUSIONS) \
+	  --output $(BUILD)/coverage $(COVERAGE_RUNS) || status=1; \
+	exit $$status

@@ -90,12 +90,32 @@ def read_status(run):
         run.problems.append(f"simulator exited with status {status}")
 
 
+# a known failure is "<run folder name> <test name>" and its reason; it still
+# counts as failed, but alone it does not fail the target
+def read_known(path):
+    known = {}
+    if path is None:
+        return known
+    for number, line in enumerate(Path(path).read_text().splitlines(), 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        fields = line.split(None, 2)
+        if len(fields) < 3:
+            sys.exit(f"{path}:{number}: a known failure needs a run, a test and a reason")
+        known[(fields[0], fields[1])] = fields[2]
+    return known
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--error-pattern", help="regular expression of simulator error lines")
     parser.add_argument("--total", action="store_true", help="print the summed closing line")
+    parser.add_argument("--known", help="file of known failures, each with its reason")
     parser.add_argument("folders", nargs="+")
     args = parser.parse_args()
+    known = read_known(args.known)
+    unexpected = 0
 
     runs = []
     for folder in args.folders:
@@ -107,10 +127,17 @@ def main():
 
     for run in runs:
         for name, state in sorted(run.tests.items()):
-            if state == "fail":
+            reason = known.get((run.folder.name, name))
+            if state == "fail" and reason:
+                print(f"KNOWN FAIL {run.folder}: {name}: {reason}")
+            elif state == "fail":
                 print(f"FAIL {run.folder}: {name}")
+                unexpected += 1
+            elif reason:
+                print(f"listed as a known failure but passed: {run.folder}: {name}")
         for problem in run.problems:
             print(f"FAIL {run.folder}: {problem}")
+            unexpected += 1
         if run.problems and (run.folder / "sim.log").is_file():
             tail = (run.folder / "sim.log").read_text(errors="replace").splitlines()[-10:]
             print("\n".join(f"  | {line}" for line in tail))
@@ -127,7 +154,7 @@ def main():
         if skipped:
             closing += f", {skipped} skipped"
         print(closing)
-    return 1 if failed or passed == 0 else 0
+    return 1 if unexpected or passed == 0 else 0
 
 
 if __name__ == "__main__":
