@@ -6,6 +6,7 @@ module cvy_rel_fifo (
     pop,
     head_valid,
     head_data,
+    filled,
     count
 );
 
@@ -22,6 +23,7 @@ module cvy_rel_fifo (
   input wire pop;
   output wire head_valid;
   output wire [WIDTH-1:0] head_data;
+  output wire filled;
   output reg [COUNT_W-1:0] count;
 
   reg [COUNT_W-1:0] wr_ptr;
@@ -29,10 +31,11 @@ module cvy_rel_fifo (
   reg [WIDTH-1:0] slot0;
   reg [WIDTH-1:0] slot1;
   reg [1:0] slots;
+  reg head_slot;
+  reg fill_slot;
   reg inflight;
   wire [WIDTH-1:0] rd_data;
   wire ram_has;
-  wire [1:0] slots_after_pop;
   wire fetch;
 
   cvy_ram_tp #(
@@ -48,13 +51,14 @@ module cvy_rel_fifo (
       .wr_data(push_data)
   );
 
-  // two prefetched words ahead of the array keep one pop per cycle
+  // Two prefetched words ahead of the array keep one pop per cycle. They
+  // form a ring, so that a pop moves no data.
   assign ram_has = (wr_ptr != rd_ptr);
-  assign slots_after_pop = slots - {1'b0, pop};
-  assign fetch = ram_has && ({1'b0, slots_after_pop} + {2'b00, inflight} < 3'd2);
+  assign fetch = ram_has && (pop ? (slots + {1'b0, inflight} < 2'd3) : (slots + {1'b0, inflight} < 2'd2));
 
   assign head_valid = (slots != 2'd0);
-  assign head_data = slot0;
+  assign filled = ram_has || inflight || head_valid;
+  assign head_data = head_slot ? slot1 : slot0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -63,6 +67,8 @@ module cvy_rel_fifo (
       count <= {COUNT_W{1'b0}};
       inflight <= 1'b0;
       slots <= 2'd0;
+      head_slot <= 1'b0;
+      fill_slot <= 1'b0;
       slot0 <= {WIDTH{1'b0}};
       slot1 <= {WIDTH{1'b0}};
     end else begin
@@ -72,19 +78,23 @@ module cvy_rel_fifo (
       if (fetch) begin
         rd_ptr <= rd_ptr + 1'b1;
       end
-      count <= count + {{ADDR_W{1'b0}}, push} - {{ADDR_W{1'b0}}, pop};
+      if (push && !pop) begin
+        count <= count + 1'b1;
+      end else if (pop && !push) begin
+        count <= count - 1'b1;
+      end
       inflight <= fetch;
-      slots <= slots_after_pop + {1'b0, inflight};
+      slots <= slots - {1'b0, pop} + {1'b0, inflight};
 
-      // shift on pop, then append the word that arrives
       if (pop) begin
-        slot0 <= slot1;
+        head_slot <= !head_slot;
       end
       if (inflight) begin
-        if (slots_after_pop == 2'd0) begin
-          slot0 <= rd_data;
-        end else begin
+        fill_slot <= !fill_slot;
+        if (fill_slot) begin
           slot1 <= rd_data;
+        end else begin
+          slot0 <= rd_data;
         end
       end
     end
