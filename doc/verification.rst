@@ -135,7 +135,9 @@ finish fail with it.
 Mutation runs
 -------------
 
-``dv/mutants/mutants.tsv`` lists one-line faults, one a row:
+The mutants are deliberate test bugs: each is applied to a copy of the
+tree, never to the product. ``dv/mutants/mutants.tsv`` lists one-line
+faults, one a row:
 
 .. list-table::
    :header-rows: 1
@@ -188,3 +190,112 @@ Lint waivers
 Waivers are kept in ``dv/lint/verilator.vlt`` (Verilator configuration) and
 ``dv/lint/slang.f`` (slang options). Each waiver is preceded by a comment
 that gives its reason, and is narrowed to the files or messages it concerns.
+
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of the shipped RTL on
+Verilator. It runs every unit testbench that has a cocotb toplevel (the
+folders that run under pytest have none) and every top-level test, merges
+their coverage files with ``verilator_coverage --write`` and reports the
+result per unit and in total. The runs are the same testbenches as those of
+``make test``, judged by the rules of the section above with Verilator's
+``%Error`` and ``%Fatal`` lines as simulator errors.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - toplevel
+     - output
+   * - every unit testbench, as ``make unit-verilator``
+     - the harness or ``cvy_<unit>``
+     - ``build/unit-verilator/<name>/``
+   * - every ``dv/top/test_*.py``, also alone with ``make top-verilator``
+     - ``tb_top``, built once for all tests
+     - ``build/top-verilator/<module>/``
+   * - merge and report
+     -
+     - ``build/coverage/``
+
+The coverage runs start every variable at zero
+(``VERILATOR_RESET_VALUES=0``), where ``make unit-verilator`` draws them from
+the seed. Verilator has no unknown value, so a synchronized reset that starts
+at 0 never falls and the units see no asynchronous reset before the first
+clock edge. Their RAM checkers have no reset term and would fail on the
+random enables and addresses sampled at that edge. Starting from an unknown
+or random state remains the task of the simulator runs.
+
+Verilator's ``--coverage-line`` places two kinds of points:
+
+.. list-table::
+   :header-rows: 1
+
+   * - kind
+     - one point for
+   * - line
+     - the body of every ``always`` and ``initial`` block, each arm of an
+       ``if`` that has an ``else`` (an ``else if`` arm included), and every
+       ``case`` item, ``default`` included
+   * - branch
+     - each of the two outcomes of an ``if`` without an ``else``, the
+       missing ``else`` included, and each of the two outcomes of every
+       ``?:``, in procedural code and in continuous assignments
+
+Every arm of every decision is therefore counted once, under one of the two
+figures. A continuous assignment without ``?:`` carries no point, and
+expression, toggle and state machine coverage are not collected.
+
+Only the files ``rtl/**/*.v`` are counted. Checkers, harnesses and models
+are compiled into the runs but left out of the figures. A point is one
+place in the source (file, line, column and kind), and it is covered when
+any instance of its module reached it in any run, whatever the instance's
+parameters.
+
+``make coverage`` fails when any of these holds:
+
+- a run failed or left no ``coverage.dat``,
+- a file under ``rtl/`` was compiled in no run,
+- line or branch coverage of the total is under 90 % (``COVERAGE_MIN``),
+- an exclusion entry no longer matches its source line, names a line without
+  a coverage point, or excludes a point that a run reached,
+- a ``verilator coverage_off`` pragma in ``rtl/`` has no exclusion entry.
+
+Figures per unit are printed for the designers and do not fail the target.
+The output folder holds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - contents
+   * - ``merged.dat``
+     - every run merged, in Verilator's coverage format
+   * - ``uncovered.txt``
+     - one line per uncovered point: ``path:lines``, the kind, and the
+       source text of the line
+
+The script also prints, for each unit, the three areas with the most
+uncovered points, where an area is a stretch of one file whose uncovered
+points lie at most four lines apart.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.txt`` lists the code that cannot be reached by
+design, such as the ``default`` of a state machine whose register is only
+ever loaded with named states. Code that is merely untested is never listed.
+Each entry is one line::
+
+   rtl/lkp/cvy_lkp.v:254 | default: begin | reason
+
+The text in the middle must still be found on that source line, so an entry
+that an edit has moved fails the run instead of excluding another line.
+Every coverage point on the line is excluded. A ``verilator coverage_off``
+pragma removes the points of the code that follows it from the build, and
+is listed in the same file by the line of the pragma, with its reason.
+
+Each Verilator build runs its own make outside the job server, and splits
+its C++ code into as many files as it has jobs. The top build is the
+longest and starts first with ``JOBS`` compile jobs, while the unit builds
+get ``COVERAGE_BUILD_JOBS`` (2) each and run side by side.
