@@ -147,8 +147,9 @@ report.
 Latest figures
 --------------
 
-Taken on 8 threads at high effort. The MAC unit was not yet part of the
-top.
+Taken with ``make synth`` on 8 threads at high effort, after the timing
+changes in the buffer, release and egress units. The MAC unit is not yet
+part of the top.
 
 .. list-table:: Design
    :header-rows: 1
@@ -156,23 +157,21 @@ top.
    * - figure
      - value
    * - cells
-     - 707,270
+     - 823,373
    * - registers
-     - 182,600
+     - 201,447
    * - cell and macro area
-     - 405,964 um\ :sup:`2`
+     - 427,991 um\ :sup:`2`
    * - macros
-     - 753: 644 ``fakeregfile_128x64``, 65 ``fakeregfile_32x46``,
+     - 787: 678 ``fakeregfile_128x64``, 65 ``fakeregfile_32x46``,
        8 ``fakeregfile_64x64``, 20 ``fakeram7_2048x39``,
        16 ``fakeram7_256x256``
    * - run time
-     - 168 s (450 s of CPU), 4.0 GB of memory
+     - 228 s
    * - worst setup slack
-     - -212.6 ps
+     - -134.5 ps
    * - total negative slack
-     - -304,236 ps
-   * - layout estimate of synthesis
-     - clock met with 5 ps to spare
+     - -12,468.9 ps
 
 .. list-table:: Setup slack per unit
    :header-rows: 1
@@ -184,59 +183,59 @@ top.
      - worst slack (ps)
      - total negative slack (ps)
    * - ``u_ing``
-     - 67,691
+     - 69,463
      - 21,678
-     - 95
-     - -165.6
-     - -2,845.3
+     - 74
+     - -121.5
+     - -1552.1
    * - ``u_buf``
-     - 10,323
-     - 15,010
+     - 11,255
+     - 16,146
      - 0
-     - 138.4
-     - 0
+     - 212.4
+     - 0.0
    * - ``u_lkp``
-     - 71,762
+     - 70,621
      - 18,857
      - 0
-     - 248.0
-     - 0
+     - 250.6
+     - 0.0
    * - ``u_sta``
-     - 140,873
+     - 139,194
      - 45,499
-     - 246
-     - -154.9
-     - -8,120.9
-   * - ``u_rel``
-     - 98,384
-     - 39,080
-     - 4,044
-     - -212.6
-     - -269,055.4
-   * - ``u_egr``
-     - 301,558
-     - 79,526
-     - 441
-     - -180.7
-     - -24,196.5
-   * - ``u_csr``
-     - 16,608
-     - 4,535
      - 1
-     - -19.6
-     - -19.6
-   * - output ports
+     - -5.9
+     - -5.9
+   * - ``u_rel``
+     - 92,384
+     - 34,959
+     - 0
+     - 238.7
+     - 0.0
+   * - ``u_egr``
+     - 423,823
+     - 102,290
+     - 146
+     - -134.5
+     - -10910.3
+   * - ``u_csr``
+     - 16,617
+     - 4,535
+     - 0
+     - 62.4
+     - 0.0
+   * - output and input ports
      - 
      - 2,018
      - 0
-     - 542.1
-     - 0
+     - 557.2
+     - 0.0
    * - ``u_sync_reset``
      - 
      - 1
      - 0
-     - 1,524.7
-     - 0
+     - 1524.7
+     - 0.0
 
 The cell counts of the units do not add up to the total, because the reset
 synchronizer and the port buffers of the top are counted only there.
@@ -245,296 +244,52 @@ Failing paths
 -------------
 
 Names are relative to the unit, and ``[*]`` stands for any index. A path
-from ``time_ns`` starts 500.1 ps into the cycle because of the input delay,
-so the logic behind that port has 70% of a cycle. Most of the failing paths
-run through more than the 15 logic levels that fit in one stage.
+from a port starts 500.1 ps into the cycle because of the input delay.
 
-.. list-table:: Failing paths ending in ``u_ing``
+.. list-table::
    :header-rows: 1
 
-   * - start
-     - end
-     - endpoints
-     - worst slack (ps)
+   * - worst slack (ps)
      - levels
-   * - ``g_eth[*].u_eth.u_parse.beat_index_s2[*]``
-     - ``g_eth[*].u_eth.u_parse.csum_sum_s3[*]``
-     - 5
-     - -165.6
-     - 29
-   * - ``g_eth[*].u_eth.u_parse.etype_s2[*]``
-     - ``g_eth[*].u_eth.u_parse.csum_sum_s3[*]``
-     - 3
-     - -162.1
-     - 33
-   * - ``g_eth[*].u_eth.u_parse.ip_l4[*]``
-     - ``g_eth[*].u_eth.u_parse.csum_sum_s3[*]``
-     - 4
-     - -144.4
-     - 32
-   * - ``g_eth[*].u_eth.u_parse.l3_s2[*]``
-     - ``g_eth[*].u_eth.u_parse.csum_sum_s3[*]``
-     - 4
-     - -92.0
-     - 27
-   * - ``g_eth[*].u_eth.u_tun.t_hdr_last[*]``
-     - ``g_eth[*].u_eth.u_tun.tun_fail_s5``
-     - 3
-     - -44.2
-     - 27
-   * - ``g_chan[*].u_chan.u_store.phase[*]``
-     - ``g_chan[*].u_chan.u_store.end_reason[*]``
-     - 4
-     - -27.9
-     - 21
-   * - ``g_chan[*].u_chan.u_store.phase[*]``
-     - ``g_chan[*].u_chan.u_fifo.in_ram[*]``
-     - 3
-     - -26.6
-     - 25
-   * - ``g_chan[*].u_chan.u_store.phase[*]``
-     - ``g_chan[*].u_chan.u_store.end_stamp[*]``
-     - 66
-     - -23.9
-     - 21
-   * - ``g_eth[*].u_eth.u_tun.t_hdr_last[*]``
-     - ``g_eth[*].u_eth.u_tun.pdu_first_s5[*]``
-     - 3
-     - -4.7
+     - endpoints
+     - path
+   * - -121.5
+     - 30
+     - 12
+     - ``u_ing/g_eth[*].u_eth.u_parse.l3_s2[*] -> u_ing/g_eth[*].u_eth.u_parse.csum_sum_s3[*]``
+   * - -46.2
      - 16
-
-.. list-table:: Failing paths ending in ``u_sta``
-   :header-rows: 1
-
-   * - start
-     - end
-     - endpoints
-     - worst slack (ps)
-     - levels
-   * - ``u_cmt.u_rate.sum_s4[*]``
-     - ``u_state.limit_s5[*]``
-     - 10
-     - -154.9
-     - 36
-   * - ``u_cmt.u_rate.tau_s3[*]``
-     - ``u_cmt.u_rate.ceiling_s4[*]``
-     - 6
-     - -79.9
-     - 37
-   * - ``u_cmt.u_rate.start_s3[*]``
-     - ``u_cmt.u_rate.ceiling_s4[*]``
-     - 9
-     - -67.8
-     - 37
-   * - ``g_roq[*].u_roq.wr_ptr[*]``
-     - ``g_roq[*].u_roq.u_end_ram.g_array.mem[*][*]``
-     - 215
-     - -66.7
-     - 12
-   * - ``u_cmt.u_rate.sum_s4[*]``
-     - ``u_state.restart_s5[*]``
-     - 4
-     - -31.1
-     - 28
-   * - ``u_cmt.u_rate.sum_s4[*]``
-     - ``u_state.rate_s5``
-     - 1
-     - -12.6
-     - 35
-   * - ``u_state.u_state_ram.g_macro.row_read_q[*]``
-     - ``u_state.value_s6[*]``
-     - 1
-     - -2.3
-     - 32
-
-.. list-table:: Failing paths ending in ``u_rel``
-   :header-rows: 1
-
-   * - start
-     - end
-     - endpoints
-     - worst slack (ps)
-     - levels
-   * - ``u_cal.u_link_ram.g_macro.row_read_q[*]``
-     - ``u_cal.head_due[*][*]``
-     - 1,181
-     - -212.6
-     - 23
-   * - ``u_cal.u_link_ram.g_macro.row_read_q[*]``
-     - ``u_cal.head_pending[*]``
-     - 26
-     - -210.8
-     - 23
-   * - ``u_cal.u_link_ram.g_macro.row_read_q[*]``
-     - ``u_cal.head_epoch[*][*]``
-     - 123
-     - -206.1
-     - 23
-   * - ``time_ns[*]`` (port)
-     - ``u_cal.leaf_key[*]``
-     - 1,439
-     - -187.1
-     - 26
-   * - ``u_cal.u_link_ram.g_macro.row_read_q[*]``
-     - ``u_cal.head_addr[*][*]``
-     - 799
-     - -164.9
-     - 23
-   * - ``u_cal.fifo_s2[*]``
-     - ``u_cal.head_addr[*][*]``
-     - 124
-     - -131.4
-     - 23
-   * - ``time_ns[*]`` (port)
-     - ``g_port[*].u_hold.rd_ptr[*]``
-     - 22
-     - -116.4
-     - 24
-   * - ``u_cal.fifo_s2[*]``
-     - ``u_cal.head_due[*][*]``
-     - 162
-     - -108.3
-     - 22
-   * - ``u_cal.fifo_s2[*]``
-     - ``u_cal.head_epoch[*][*]``
-     - 18
-     - -98.4
-     - 22
-   * - ``u_cal.fifo_s2[*]``
-     - ``u_cal.head_seq[*][*]``
-     - 23
-     - -76.9
-     - 20
-   * - ``u_cal.u_link_ram.g_macro.row_read_q[*]``
-     - ``u_cal.head_valid[*]``
-     - 4
-     - -67.6
-     - 22
-   * - ``time_ns[*]`` (port)
-     - ``g_port[*].u_release.count[*]``
-     - 6
-     - -64.8
-     - 23
-   * - ``time_ns[*]`` (port)
-     - ``g_port[*].u_release.rd_ptr[*]``
-     - 6
-     - -53.0
-     - 23
-   * - ``time_ns[*]`` (port)
-     - ``g_port[*].u_hold.slot0[*]``
-     - 55
-     - -44.5
-     - 18
-   * - ``time_ns[*]`` (port)
-     - ``g_port[*].u_hold.count[*]``
-     - 10
-     - -44.3
-     - 22
-   * - ``time_ns[*]`` (port)
-     - ``g_port[*].u_hold.slot1[*]``
      - 5
-     - -33.8
-     - 17
-   * - ``u_cal.fifo_s2[*]``
-     - ``u_cal.head_pending[*]``
-     - 2
-     - -24.1
-     - 21
-   * - ``time_ns[*]`` (port)
-     - ``g_port[*].u_release.slot1[*]``
-     - 4
-     - -17.9
-     - 18
-   * - ``time_ns[*]`` (port)
-     - ``g_port[*].u_release.slot0[*]``
-     - 35
-     - -16.0
-     - 17
-
-.. list-table:: Failing paths ending in ``u_egr``
-   :header-rows: 1
-
-   * - start
-     - end
-     - endpoints
-     - worst slack (ps)
-     - levels
-   * - ``g_can[*].u_can.u_queue.in_prio_s1[*]``
-     - ``g_can[*].u_can.u_queue.le_s2[*]``
-     - 232
-     - -180.7
-     - 22
-   * - ``time_ns[*]`` (port)
-     - ``g_eth[*].u_eth.u_pack.elapsed_s1[*]``
-     - 21
-     - -152.3
-     - 28
-   * - ``g_eth[*].u_eth.u_fetch.state[*]``
-     - ``g_eth[*].u_eth.u_pdu_fifo.u_ram.g_array.mem[*][*]``
-     - 111
-     - -72.6
-     - 15
-   * - ``u_dec_merge.head_valid[*]``
-     - ``u_dec_merge.spare_behind[*]``
-     - 1
-     - -43.9
-     - 23
-   * - ``g_eth[*].u_eth.enq_entry_s1[*]``
-     - ``g_eth[*].u_eth.u_queue.count[*][*]``
-     - 8
-     - -41.2
-     - 17
-   * - ``u_dec_merge.head_valid[*]``
-     - ``u_dec_merge.spare_handle[*]``
-     - 12
-     - -34.9
-     - 22
-   * - ``g_eth[*].u_eth.enq_entry_s1[*]``
-     - ``g_eth[*].u_eth.u_queue.tunnel_flag[*][*]``
-     - 48
-     - -22.5
-     - 14
-   * - ``g_eth[*].u_eth.u_fetch.state[*]``
-     - ``g_eth[*].u_eth.u_tf_fifo.rd_ptr[*]``
-     - 2
-     - -16.5
-     - 15
-   * - ``g_eth[*].u_eth.enq_entry_s1[*]``
-     - ``g_eth[*].u_eth.u_pack.wr_ptr[*]``
-     - 2
-     - -15.2
-     - 26
-   * - ``g_can[*].u_can.u_queue.q_valid[*]``
-     - ``g_can[*].u_can.u_queue.q_prio[*]``
+     - ``u_ing/g_eth[*].u_eth.u_tun.t_hdr_last[*] -> u_ing/g_eth[*].u_eth.u_tun.pdu_first_s5[*]``
+   * - -43.8
+     - 25
      - 3
-     - -7.2
-     - 11
-   * - ``g_can[*].u_can.u_queue.in_prio_s2[*]``
-     - ``g_can[*].u_can.u_queue.le_s2[*]``
+     - ``u_ing/g_eth[*].u_eth.u_tun.t_hdr_last[*] -> u_ing/g_eth[*].u_eth.u_tun.tun_fail_s5``
+   * - -29.0
+     - 16
+     - 5
+     - ``u_ing/g_eth[*].u_eth.u_tun.t_hdr_last[*] -> u_ing/g_eth[*].u_eth.u_tun.t_first[*]``
+   * - -13.8
+     - 16
      - 1
-     - -3.6
-     - 20
-
-.. list-table:: Failing paths ending in ``u_csr``
-   :header-rows: 1
-
-   * - start
-     - end
-     - endpoints
-     - worst slack (ps)
-     - levels
-   * - ``apb_paddr[*]`` (port)
-     - ``irq_enable_q[*]``
+     - ``u_ing/g_eth[*].u_eth.u_tun.t_hdr_last[*] -> u_ing/g_eth[*].u_eth.u_tun.pdu_len_s5[*]``
+   * - -10.4
+     - 23
+     - 4
+     - ``u_ing/g_chan[*].u_chan.u_store.phase[*] -> u_ing/g_chan[*].u_chan.u_store.end_reason[*]``
+   * - -10.4
+     - 23
+     - 44
+     - ``u_ing/g_chan[*].u_chan.u_store.phase[*] -> u_ing/g_chan[*].u_chan.u_store.end_stamp[*]``
+   * - -5.9
+     - 33
      - 1
-     - -19.6
-     - 17
-
-The list changes from run to run with small changes of the RTL, because
-synthesis sizes the logic against its own layout estimate, which sees these
-paths as met. The paths of more than 20 levels failed in every run so far (the
-checksum of ``u_parse``, the rate stage of ``u_sta``, the head arrays and
-``leaf_key`` of ``u_cal``, ``elapsed_s1`` of ``u_pack`` and ``le_s2`` of the
-CAN queues) and need a change of the RTL. The paths of about 15 levels or
-fewer pass several nets with a fan-out of 30 to 60 and slews of 250 to
-400 ps, which the timing report leaves unbuffered, and buffering in layout
-can recover part of their slack.
+     - ``u_sta/u_cmt.u_rate.tau_s4[*] -> u_sta/u_state.limit_s5[*]``
+   * - -134.5
+     - 8
+     - 74
+     - ``eth0_tx_tready -> u_egr/g_eth[*].u_eth.u_beat_fifo.out_data0[*]``
+   * - -26.4
+     - 8
+     - 72
+     - ``eth2_tx_tready -> u_egr/g_eth[*].u_eth.u_beat_fifo.out_data0[*]``
