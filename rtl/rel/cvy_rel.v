@@ -20,6 +20,7 @@ module cvy_rel (
   localparam NUM_DELAY_CLASS = 8;
   localparam DELAY_W = 32;
   localparam DUE_W = 18;
+  localparam DUE_TAG_W = DUE_W + EPOCH_W;
   localparam RELEASE_DEPTH = 256;
   localparam HOLD_DEPTH = 256;
   localparam COUNT_W = 9;
@@ -51,9 +52,9 @@ module cvy_rel (
   wire [DUE_W-1:0] move_due;
   wire [EPOCH_W-1:0] move_epoch;
   wire [NUM_PORT-1:0] release_crowded;
-  reg [DUE_W-1:0] now_ns;
-  reg [EPOCH_W-1:0] now_epoch;
-  wire unused_time;
+  wire [DUE_W-1:0] now_ns;
+
+  assign now_ns = time_ns[DUE_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -63,26 +64,10 @@ module cvy_rel (
     end
   end
 
-  // Time and epoch arrive late in the cycle, so the calendar takes them
-  // registered, and the release fifos check the time of the port for the
-  // next cycle. A held entry thus leaves one cycle after its due time.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      now_ns <= {DUE_W{1'b0}};
-      now_epoch <= {EPOCH_W{1'b0}};
-    end else begin
-      now_ns <= time_ns[DUE_W-1:0];
-      now_epoch <= epoch;
-    end
-  end
-
-  assign unused_time = ^time_ns[TIME_W-1:DUE_W];
-
   cvy_rel_cal u_cal (
       .clk(clk),
       .rst_n(rst_n),
-      .now_ns(now_ns),
-      .now_epoch(now_epoch),
+      .time_ns(time_ns),
       .epoch(epoch),
       .cfg_delay_ns(cfg_delay_ns),
       .sta_out_valid(sta_out_valid),
@@ -115,36 +100,38 @@ module cvy_rel (
 
   generate
     for (port = 0; port < NUM_PORT; port = port + 1) begin : g_port
-      wire [ENQ_W-1:0] release_head;
+      wire release_head_valid;
+      wire [DUE_TAG_W+ENQ_W-1:0] release_head;
       wire [COUNT_W-1:0] release_count;
+      wire [DUE_W-1:0] release_due;
+      wire [EPOCH_W-1:0] release_epoch;
+      wire [DUE_W-1:0] past_due;
       wire release_now;
       wire hold_head_valid;
       wire [ENQ_W-1:0] hold_head;
-      wire hold_filled;
       wire [COUNT_W-1:0] hold_count;
-      wire unused_hold_count;
       wire hold_push;
       wire hold_pop;
       wire direct;
       reg [ENQ_W-1:0] enq_entry;
 
-      // a due head always leaves
-      cvy_rel_release #(
-          .DEPTH(RELEASE_DEPTH)
+      cvy_rel_fifo #(
+          .DEPTH(RELEASE_DEPTH),
+          .WIDTH(DUE_TAG_W + ENQ_W)
       ) u_release (
           .clk(clk),
           .rst_n(rst_n),
-          .time_ns(time_ns[DUE_W-1:0]),
-          .epoch(epoch),
           .push(move_valid && move_dest[port]),
-          .push_tag({move_epoch, move_due}),
-          .push_entry(move_entry),
+          .push_data({move_epoch, move_due, move_entry}),
           .pop(release_now),
-          .ready(release_now),
-          .head_entry(release_head),
+          .head_valid(release_head_valid),
+          .head_data(release_head),
           .count(release_count)
       );
 
+      assign {release_epoch, release_due} = release_head[ENQ_W+:DUE_TAG_W];
+      assign past_due = now_ns - release_due;
+      assign release_now = release_head_valid && ((release_epoch != epoch) || !past_due[DUE_W-1]);
       assign release_crowded[port] = (release_count >= MOVE_LIMIT);
 
       cvy_rel_fifo #(
@@ -158,15 +145,12 @@ module cvy_rel (
           .pop(hold_pop),
           .head_valid(hold_head_valid),
           .head_data(hold_head),
-          .filled(hold_filled),
           .count(hold_count)
       );
 
-      assign unused_hold_count = ^hold_count;
-
-      assign hold_push = imm_valid && imm_dest[port] && (release_now || hold_filled);
+      assign hold_push = imm_valid && imm_dest[port] && (release_now || hold_count != {COUNT_W{1'b0}});
       assign hold_pop = hold_head_valid && !release_now;
-      assign direct = imm_valid && imm_dest[port] && !release_now && !hold_filled;
+      assign direct = imm_valid && imm_dest[port] && !release_now && (hold_count == {COUNT_W{1'b0}});
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -174,12 +158,11 @@ module cvy_rel (
           enq_entry <= {ENQ_W{1'b0}};
         end else begin
           rel_enq_valid[port] <= release_now || hold_pop || direct;
-          // data by priority; only the valid bit waits for the release decision
           if (release_now) begin
-            enq_entry <= release_head;
-          end else if (hold_head_valid) begin
+            enq_entry <= release_head[ENQ_W-1:0];
+          end else if (hold_pop) begin
             enq_entry <= hold_head;
-          end else if (imm_valid && imm_dest[port]) begin
+          end else if (direct) begin
             enq_entry <= imm_entry;
           end
         end

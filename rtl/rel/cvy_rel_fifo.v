@@ -6,7 +6,6 @@ module cvy_rel_fifo (
     pop,
     head_valid,
     head_data,
-    filled,
     count
 );
 
@@ -23,7 +22,6 @@ module cvy_rel_fifo (
   input wire pop;
   output wire head_valid;
   output wire [WIDTH-1:0] head_data;
-  output wire filled;
   output reg [COUNT_W-1:0] count;
 
   reg [COUNT_W-1:0] wr_ptr;
@@ -31,11 +29,10 @@ module cvy_rel_fifo (
   reg [WIDTH-1:0] slot0;
   reg [WIDTH-1:0] slot1;
   reg [1:0] slots;
-  reg head_slot;
-  reg fill_slot;
   reg inflight;
   wire [WIDTH-1:0] rd_data;
   wire ram_has;
+  wire [1:0] slots_after_pop;
   wire fetch;
 
   cvy_ram_tp #(
@@ -51,14 +48,13 @@ module cvy_rel_fifo (
       .wr_data(push_data)
   );
 
-  // Two prefetched words ahead of the array keep one pop per cycle. They
-  // form a ring, so that a pop moves no data.
+  // two prefetched words ahead of the array keep one pop per cycle
   assign ram_has = (wr_ptr != rd_ptr);
-  assign fetch = ram_has && (pop ? (slots + {1'b0, inflight} < 2'd3) : (slots + {1'b0, inflight} < 2'd2));
+  assign slots_after_pop = slots - {1'b0, pop};
+  assign fetch = ram_has && ({1'b0, slots_after_pop} + {2'b00, inflight} < 3'd2);
 
   assign head_valid = (slots != 2'd0);
-  assign filled = ram_has || inflight || head_valid;
-  assign head_data = head_slot ? slot1 : slot0;
+  assign head_data = slot0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -67,8 +63,6 @@ module cvy_rel_fifo (
       count <= {COUNT_W{1'b0}};
       inflight <= 1'b0;
       slots <= 2'd0;
-      head_slot <= 1'b0;
-      fill_slot <= 1'b0;
       slot0 <= {WIDTH{1'b0}};
       slot1 <= {WIDTH{1'b0}};
     end else begin
@@ -78,23 +72,19 @@ module cvy_rel_fifo (
       if (fetch) begin
         rd_ptr <= rd_ptr + 1'b1;
       end
-      if (push && !pop) begin
-        count <= count + 1'b1;
-      end else if (pop && !push) begin
-        count <= count - 1'b1;
-      end
+      count <= count + {{ADDR_W{1'b0}}, push} - {{ADDR_W{1'b0}}, pop};
       inflight <= fetch;
-      slots <= slots - {1'b0, pop} + {1'b0, inflight};
+      slots <= slots_after_pop + {1'b0, inflight};
 
+      // shift on pop, then append the word that arrives
       if (pop) begin
-        head_slot <= !head_slot;
+        slot0 <= slot1;
       end
       if (inflight) begin
-        fill_slot <= !fill_slot;
-        if (fill_slot) begin
-          slot1 <= rd_data;
-        end else begin
+        if (slots_after_pop == 2'd0) begin
           slot0 <= rd_data;
+        end else begin
+          slot1 <= rd_data;
         end
       end
     end

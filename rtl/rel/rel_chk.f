@@ -1,5 +1,3 @@
 rtl/rel/cvy_rel_chk.sv
 rtl/rel/cvy_rel_cal_chk.sv
 rtl/rel/cvy_rel_fifo_chk.sv
-rtl/rel/cvy_rel_free_chk.sv
-rtl/rel/cvy_rel_release_chk.sv
