@@ -147,9 +147,11 @@ report.
 Latest figures
 --------------
 
-Taken with ``make synth`` on 8 threads at high effort, after the timing
-changes in the buffer, release and egress units. The MAC unit is not yet
-part of the top.
+Taken with ``make synth`` on 8 threads at high effort. The MAC unit is not
+yet part of the top. Figures move between runs, because synthesis trades
+spare time for area until a path only just meets: an earlier run of almost
+the same design gave a worst slack of -134.5 ps, with the register unit
+meeting the clock.
 
 .. list-table:: Design
    :header-rows: 1
@@ -157,21 +159,21 @@ part of the top.
    * - figure
      - value
    * - cells
-     - 823,373
+     - 822,191
    * - registers
-     - 201,447
+     - 205,568
    * - cell and macro area
-     - 427,991 um\ :sup:`2`
+     - 430,473 um\ :sup:`2`
    * - macros
      - 787: 678 ``fakeregfile_128x64``, 65 ``fakeregfile_32x46``,
        8 ``fakeregfile_64x64``, 20 ``fakeram7_2048x39``,
        16 ``fakeram7_256x256``
    * - run time
-     - 228 s
+     - 589 s
    * - worst setup slack
-     - -134.5 ps
+     - -348.4 ps
    * - total negative slack
-     - -12,468.9 ps
+     - -675084.3 ps
 
 .. list-table:: Setup slack per unit
    :header-rows: 1
@@ -183,52 +185,52 @@ part of the top.
      - worst slack (ps)
      - total negative slack (ps)
    * - ``u_ing``
-     - 69,463
+     - 67,763
      - 21,678
-     - 74
-     - -121.5
-     - -1552.1
+     - 17
+     - -140.6
+     - -1317.5
    * - ``u_buf``
-     - 11,255
+     - 11,245
      - 16,146
      - 0
-     - 212.4
+     - 141.2
      - 0.0
    * - ``u_lkp``
-     - 70,621
+     - 71,459
      - 18,857
      - 0
-     - 250.6
+     - 189.7
      - 0.0
    * - ``u_sta``
-     - 139,194
+     - 140,831
      - 45,499
-     - 1
-     - -5.9
-     - -5.9
+     - 10
+     - -86.1
+     - -360.5
    * - ``u_rel``
-     - 92,384
-     - 34,959
-     - 0
-     - 238.7
-     - 0.0
+     - 97,322
+     - 39,080
+     - 6725
+     - -219.6
+     - -495357.5
    * - ``u_egr``
-     - 423,823
+     - 416,920
      - 102,290
-     - 146
-     - -134.5
-     - -10910.3
+     - 158
+     - -82.2
+     - -4800.1
    * - ``u_csr``
-     - 16,617
+     - 16,592
      - 4,535
-     - 0
-     - 62.4
-     - 0.0
+     - 990
+     - -348.4
+     - -173242.3
    * - output and input ports
      - 
      - 2,018
      - 0
-     - 557.2
+     - 586.3
      - 0.0
    * - ``u_sync_reset``
      - 
@@ -253,43 +255,127 @@ from a port starts 500.1 ps into the cycle because of the input delay.
      - levels
      - endpoints
      - path
-   * - -121.5
-     - 30
-     - 12
+   * - -140.6
+     - 31
+     - 4
+     - ``u_ing/g_eth[*].u_eth.u_parse.beat_index_s2[*] -> u_ing/g_eth[*].u_eth.u_parse.csum_sum_s3[*]``
+   * - -122.9
+     - 28
+     - 4
      - ``u_ing/g_eth[*].u_eth.u_parse.l3_s2[*] -> u_ing/g_eth[*].u_eth.u_parse.csum_sum_s3[*]``
-   * - -46.2
-     - 16
-     - 5
-     - ``u_ing/g_eth[*].u_eth.u_tun.t_hdr_last[*] -> u_ing/g_eth[*].u_eth.u_tun.pdu_first_s5[*]``
-   * - -43.8
-     - 25
+   * - -111.5
+     - 30
+     - 6
+     - ``u_ing/g_eth[*].u_eth.u_parse.ip_l4[*] -> u_ing/g_eth[*].u_eth.u_parse.csum_sum_s3[*]``
+   * - -63.3
+     - 26
      - 3
      - ``u_ing/g_eth[*].u_eth.u_tun.t_hdr_last[*] -> u_ing/g_eth[*].u_eth.u_tun.tun_fail_s5``
-   * - -29.0
-     - 16
-     - 5
-     - ``u_ing/g_eth[*].u_eth.u_tun.t_hdr_last[*] -> u_ing/g_eth[*].u_eth.u_tun.t_first[*]``
-   * - -13.8
-     - 16
-     - 1
-     - ``u_ing/g_eth[*].u_eth.u_tun.t_hdr_last[*] -> u_ing/g_eth[*].u_eth.u_tun.pdu_len_s5[*]``
-   * - -10.4
-     - 23
-     - 4
-     - ``u_ing/g_chan[*].u_chan.u_store.phase[*] -> u_ing/g_chan[*].u_chan.u_store.end_reason[*]``
-   * - -10.4
-     - 23
-     - 44
-     - ``u_ing/g_chan[*].u_chan.u_store.phase[*] -> u_ing/g_chan[*].u_chan.u_store.end_stamp[*]``
-   * - -5.9
-     - 33
-     - 1
+   * - -86.1
+     - 32
+     - 9
      - ``u_sta/u_cmt.u_rate.tau_s4[*] -> u_sta/u_state.limit_s5[*]``
-   * - -134.5
-     - 8
+   * - -35.2
+     - 34
+     - 1
+     - ``u_sta/u_cmt.u_rate.tau_s4[*] -> u_sta/u_state.rate_s5``
+   * - -219.6
+     - 27
+     - 1439
+     - ``time_ns[*] -> u_rel/u_cal.leaf_key[*]``
+   * - -193.3
+     - 23
+     - 2377
+     - ``u_rel/u_cal.u_link_ram.g_macro.row_read_q[*] -> u_rel/u_cal.head_due[*][*]``
+   * - -193.3
+     - 23
+     - 262
+     - ``u_rel/u_cal.u_link_ram.g_macro.row_read_q[*] -> u_rel/u_cal.head_epoch[*][*]``
+   * - -193.2
+     - 23
+     - 50
+     - ``time_ns[*] -> u_rel/g_port[*].u_hold.rd_ptr[*]``
+   * - -191.9
+     - 24
+     - 1519
+     - ``u_rel/u_cal.u_link_ram.g_macro.row_read_q[*] -> u_rel/u_cal.head_addr[*][*]``
+   * - -171.1
+     - 23
+     - 80
+     - ``u_rel/u_cal.u_link_ram.g_macro.row_read_q[*] -> u_rel/u_cal.head_pending[*]``
+   * - -130.1
+     - 19
+     - 71
+     - ``time_ns[*] -> u_rel/g_port[*].enq_entry[*]``
+   * - -123.6
+     - 24
+     - 9
+     - ``u_rel/u_cal.u_link_ram.g_macro.row_read_q[*] -> u_rel/u_cal.u_free.wr_ptr[*]``
+   * - -115.4
+     - 25
+     - 15
+     - ``time_ns[*] -> u_rel/g_port[*].u_release.count[*]``
+   * - -99.3
+     - 20
+     - 216
+     - ``time_ns[*] -> u_rel/g_port[*].u_hold.slot1[*]``
+   * - -82.2
+     - 24
+     - 3
+     - ``u_egr/u_dec_merge.head_valid[*] -> u_egr/u_dec_merge.spare_behind[*]``
+   * - -64.0
+     - 24
+     - 20
+     - ``u_egr/u_dec_merge.head_valid[*] -> u_egr/u_dec_merge.head_handle[*]``
+   * - -62.7
+     - 24
+     - 60
+     - ``u_egr/u_dec_merge.head_valid[*] -> u_egr/u_dec_merge.spare_handle[*]``
+   * - -54.0
+     - 24
+     - 1
+     - ``u_egr/u_dec_merge.head_valid[*] -> u_egr/u_dec_merge.spare_valid[*]``
+   * - -39.2
+     - 11
      - 74
-     - ``eth0_tx_tready -> u_egr/g_eth[*].u_eth.u_beat_fifo.out_data0[*]``
-   * - -26.4
-     - 8
-     - 72
-     - ``eth2_tx_tready -> u_egr/g_eth[*].u_eth.u_beat_fifo.out_data0[*]``
+     - ``eth0_tx_tready -> u_egr/g_eth[*].u_eth.u_beat_fifo.u_ram.g_array.rd_data_q[*]``
+   * - -348.4
+     - 17
+     - 367
+     - ``apb_paddr[*] -> u_csr/u_cfg.cfg_rate_cost[*]``
+   * - -214.9
+     - 17
+     - 454
+     - ``apb_paddr[*] -> u_csr/u_cfg.cfg_rate_burst[*]``
+   * - -16.2
+     - 17
+     - 12
+     - ``apb_paddr[*] -> u_csr/u_cfg.cfg_tpl_ip_dst[*]``
+   * - -16.2
+     - 17
+     - 12
+     - ``apb_paddr[*] -> u_csr/u_cfg.cfg_tpl_ip_src[*]``
+   * - -16.2
+     - 17
+     - 13
+     - ``apb_paddr[*] -> u_csr/u_cfg.delay_q[*]``
+   * - -16.2
+     - 17
+     - 3
+     - ``apb_paddr[*] -> u_csr/u_cfg.tun_flush_q[*]``
+   * - -15.7
+     - 17
+     - 24
+     - ``apb_paddr[*] -> u_csr/u_cfg.cfg_tpl_dmac[*]``
+   * - -15.7
+     - 17
+     - 24
+     - ``apb_paddr[*] -> u_csr/u_cfg.cfg_tpl_smac[*]``
+   * - -15.7
+     - 13
+     - 4
+     - ``apb_paddr[*] -> u_csr/u_cfg.cfg_tpl_tos[*]``
+   * - -15.7
+     - 17
+     - 12
+     - ``apb_paddr[*] -> u_csr/u_cfg.cfg_tpl_udp_src[*]``
