@@ -134,22 +134,22 @@ module cvy_sta (
   wire [KEY_W-1:0] kinfo_wr_key;
 
   // route state operations
-  wire op_valid_s4;
-  wire op_cmd_s4;
-  wire [ST_OP_W-1:0] op_code_s4;
-  wire [STATE_IDX_W-1:0] op_index_s4;
-  wire [GEN_W-1:0] op_gen_s4;
-  wire [FRESH_W-1:0] op_fresh_s4;
-  wire [RATE_TIME_W-1:0] op_time_s4;
-  wire op_rate_s4;
-  wire [START_W-1:0] op_start_s4;
-  wire [PROD_W-1:0] op_cost_s4;
-  wire [RATE_TIME_W-1:0] op_limit_s4;
-  wire [RATE_TIME_W-1:0] op_ceiling_s4;
-  wire [RATE_TIME_W-1:0] op_restart_s4;
-  wire gen_ok_s6;
-  wire rate_pass_s6;
-  wire [STATE_W-1:0] value_s6;
+  wire op_valid_s5;
+  wire op_cmd_s5;
+  wire [ST_OP_W-1:0] op_code_s5;
+  wire [STATE_IDX_W-1:0] op_index_s5;
+  wire [GEN_W-1:0] op_gen_s5;
+  wire [FRESH_W-1:0] op_fresh_s5;
+  wire [RATE_TIME_W-1:0] op_time_s5;
+  wire op_rate_s5;
+  wire [START_W-1:0] op_start_s5;
+  wire [PROD_W-1:0] op_cost_s5;
+  wire [RATE_TIME_W-1:0] op_limit_s5;
+  wire [RATE_TIME_W-1:0] op_ceiling_s5;
+  wire [RATE_TIME_W-1:0] op_restart_s5;
+  wire gen_ok_s7;
+  wire rate_pass_s7;
+  wire [STATE_W-1:0] value_s7;
 
   // the rate check keeps 48 bits of ns, enough for its modulo 2^64 time
   wire [NUM_CHAN-1:0] unused_stamp_bits;
@@ -253,22 +253,22 @@ module cvy_sta (
       .csr_st_index(csr_st_index),
       .csr_st_fresh(csr_st_fresh),
       .csr_st_rate_time(csr_st_rate_time),
-      .op_valid_s4(op_valid_s4),
-      .op_cmd_s4(op_cmd_s4),
-      .op_code_s4(op_code_s4),
-      .op_index_s4(op_index_s4),
-      .op_gen_s4(op_gen_s4),
-      .op_fresh_s4(op_fresh_s4),
-      .op_time_s4(op_time_s4),
-      .op_rate_s4(op_rate_s4),
-      .op_start_s4(op_start_s4),
-      .op_cost_s4(op_cost_s4),
-      .op_limit_s4(op_limit_s4),
-      .op_ceiling_s4(op_ceiling_s4),
-      .op_restart_s4(op_restart_s4),
-      .gen_ok_s6(gen_ok_s6),
-      .rate_pass_s6(rate_pass_s6),
-      .value_s6(value_s6),
+      .op_valid_s5(op_valid_s5),
+      .op_cmd_s5(op_cmd_s5),
+      .op_code_s5(op_code_s5),
+      .op_index_s5(op_index_s5),
+      .op_gen_s5(op_gen_s5),
+      .op_fresh_s5(op_fresh_s5),
+      .op_time_s5(op_time_s5),
+      .op_rate_s5(op_rate_s5),
+      .op_start_s5(op_start_s5),
+      .op_cost_s5(op_cost_s5),
+      .op_limit_s5(op_limit_s5),
+      .op_ceiling_s5(op_ceiling_s5),
+      .op_restart_s5(op_restart_s5),
+      .gen_ok_s7(gen_ok_s7),
+      .rate_pass_s7(rate_pass_s7),
+      .value_s7(value_s7),
       .sta_st_done(sta_st_done),
       .sta_st_rd_fresh(sta_st_rd_fresh),
       .sta_st_rd_rate_time(sta_st_rd_rate_time),
@@ -293,22 +293,22 @@ module cvy_sta (
       .clk(clk),
       .rst_n(rst_n),
       .init_done(sta_init_done),
-      .op_valid_s4(op_valid_s4),
-      .op_cmd_s4(op_cmd_s4),
-      .op_code_s4(op_code_s4),
-      .op_index_s4(op_index_s4),
-      .op_gen_s4(op_gen_s4),
-      .op_fresh_s4(op_fresh_s4),
-      .op_time_s4(op_time_s4),
-      .op_rate_s4(op_rate_s4),
-      .op_start_s4(op_start_s4),
-      .op_cost_s4(op_cost_s4),
-      .op_limit_s4(op_limit_s4),
-      .op_ceiling_s4(op_ceiling_s4),
-      .op_restart_s4(op_restart_s4),
-      .gen_ok_s6(gen_ok_s6),
-      .rate_pass_s6(rate_pass_s6),
-      .value_s6(value_s6)
+      .op_valid_s5(op_valid_s5),
+      .op_cmd_s5(op_cmd_s5),
+      .op_code_s5(op_code_s5),
+      .op_index_s5(op_index_s5),
+      .op_gen_s5(op_gen_s5),
+      .op_fresh_s5(op_fresh_s5),
+      .op_time_s5(op_time_s5),
+      .op_rate_s5(op_rate_s5),
+      .op_start_s5(op_start_s5),
+      .op_cost_s5(op_cost_s5),
+      .op_limit_s5(op_limit_s5),
+      .op_ceiling_s5(op_ceiling_s5),
+      .op_restart_s5(op_restart_s5),
+      .gen_ok_s7(gen_ok_s7),
+      .rate_pass_s7(rate_pass_s7),
+      .value_s7(value_s7)
   );
 
 endmodule

@@ -32,7 +32,7 @@ module cvy_sta_chk (
   `include "cvy_defs.vh"
 
   // commit grant to outcome ports
-  localparam COMMIT_LATENCY = 7;
+  localparam COMMIT_LATENCY = 8;
 
   input wire clk;
   input wire rst_n;

@@ -32,22 +32,22 @@ module cvy_sta_cmt (
     csr_st_index,
     csr_st_fresh,
     csr_st_rate_time,
-    op_valid_s4,
-    op_cmd_s4,
-    op_code_s4,
-    op_index_s4,
-    op_gen_s4,
-    op_fresh_s4,
-    op_time_s4,
-    op_rate_s4,
-    op_start_s4,
-    op_cost_s4,
-    op_limit_s4,
-    op_ceiling_s4,
-    op_restart_s4,
-    gen_ok_s6,
-    rate_pass_s6,
-    value_s6,
+    op_valid_s5,
+    op_cmd_s5,
+    op_code_s5,
+    op_index_s5,
+    op_gen_s5,
+    op_fresh_s5,
+    op_time_s5,
+    op_rate_s5,
+    op_start_s5,
+    op_cost_s5,
+    op_limit_s5,
+    op_ceiling_s5,
+    op_restart_s5,
+    gen_ok_s7,
+    rate_pass_s7,
+    value_s7,
     sta_st_done,
     sta_st_rd_fresh,
     sta_st_rd_rate_time,
@@ -113,22 +113,22 @@ module cvy_sta_cmt (
   input wire [STATE_IDX_W-1:0] csr_st_index;
   input wire [FRESH_W-1:0] csr_st_fresh;
   input wire [RATE_TIME_W-1:0] csr_st_rate_time;
-  output wire op_valid_s4;
-  output wire op_cmd_s4;
-  output wire [ST_OP_W-1:0] op_code_s4;
-  output wire [STATE_IDX_W-1:0] op_index_s4;
-  output wire [GEN_W-1:0] op_gen_s4;
-  output wire [FRESH_W-1:0] op_fresh_s4;
-  output wire [RATE_TIME_W-1:0] op_time_s4;
-  output wire op_rate_s4;
-  output wire [START_W-1:0] op_start_s4;
-  output wire [PROD_W-1:0] op_cost_s4;
-  output wire [RATE_TIME_W-1:0] op_limit_s4;
-  output wire [RATE_TIME_W-1:0] op_ceiling_s4;
-  output wire [RATE_TIME_W-1:0] op_restart_s4;
-  input wire gen_ok_s6;
-  input wire rate_pass_s6;
-  input wire [STATE_W-1:0] value_s6;
+  output wire op_valid_s5;
+  output wire op_cmd_s5;
+  output wire [ST_OP_W-1:0] op_code_s5;
+  output wire [STATE_IDX_W-1:0] op_index_s5;
+  output wire [GEN_W-1:0] op_gen_s5;
+  output wire [FRESH_W-1:0] op_fresh_s5;
+  output wire [RATE_TIME_W-1:0] op_time_s5;
+  output wire op_rate_s5;
+  output wire [START_W-1:0] op_start_s5;
+  output wire [PROD_W-1:0] op_cost_s5;
+  output wire [RATE_TIME_W-1:0] op_limit_s5;
+  output wire [RATE_TIME_W-1:0] op_ceiling_s5;
+  output wire [RATE_TIME_W-1:0] op_restart_s5;
+  input wire gen_ok_s7;
+  input wire rate_pass_s7;
+  input wire [STATE_W-1:0] value_s7;
   output reg sta_st_done;
   output reg [FRESH_W-1:0] sta_st_rd_fresh;
   output reg [RATE_TIME_W-1:0] sta_st_rd_rate_time;
@@ -218,7 +218,7 @@ module cvy_sta_cmt (
   reg [NUM_GROUP*GROUP_COUNT_W-1:0] group_count_s3;
   reg [REASON_W-1:0] early_reason_s3;
 
-  // rate sums and state read
+  // rate chunk sums
   reg cmt_valid_s4;
   reg hit_s4;
   reg [REASON_W-1:0] early_reason_s4;
@@ -241,18 +241,15 @@ module cvy_sta_cmt (
   reg [STATE_IDX_W-1:0] st_index_s4;
   reg [FRESH_W-1:0] st_fresh_s4;
   reg [RATE_TIME_W-1:0] st_time_s4;
-  wire rate_on_s4;
-  wire over_s4;
-  wire clean_s4;
 
-  // state modify
+  // carry select and state read
   reg cmt_valid_s5;
+  reg hit_s5;
   reg [REASON_W-1:0] early_reason_s5;
   reg dest_empty_s5;
   reg secured_s5;
-  reg rate_on_s5;
-  reg over_s5;
   reg [STATE_IDX_W-1:0] state_idx_s5;
+  reg [GEN_W-1:0] gen_s5;
   reg [PORT_W-1:0] source_s5;
   reg handle_valid_s5;
   reg [CELL_IDX_W-1:0] handle_s5;
@@ -263,8 +260,15 @@ module cvy_sta_cmt (
   reg [DELAY_CLASS_W-1:0] delay_class_s5;
   reg [STAMP_W-1:0] stamp_s5;
   reg st_valid_s5;
+  reg [ST_OP_W-1:0] st_op_s5;
+  reg [STATE_IDX_W-1:0] st_index_s5;
+  reg [FRESH_W-1:0] st_fresh_s5;
+  reg [RATE_TIME_W-1:0] st_time_s5;
+  wire rate_on_s5;
+  wire over_s5;
+  wire clean_s5;
 
-  // state write and outcome
+  // state modify
   reg cmt_valid_s6;
   reg [REASON_W-1:0] early_reason_s6;
   reg dest_empty_s6;
@@ -282,8 +286,27 @@ module cvy_sta_cmt (
   reg [DELAY_CLASS_W-1:0] delay_class_s6;
   reg [STAMP_W-1:0] stamp_s6;
   reg st_valid_s6;
-  reg [REASON_W-1:0] reason_s6;
-  wire accept_s6;
+
+  // state write and outcome
+  reg cmt_valid_s7;
+  reg [REASON_W-1:0] early_reason_s7;
+  reg dest_empty_s7;
+  reg secured_s7;
+  reg rate_on_s7;
+  reg over_s7;
+  reg [STATE_IDX_W-1:0] state_idx_s7;
+  reg [PORT_W-1:0] source_s7;
+  reg handle_valid_s7;
+  reg [CELL_IDX_W-1:0] handle_s7;
+  reg [PORT_W-1:0] dest_count_s7;
+  reg [NUM_PORT-1:0] dest_s7;
+  reg [ENQ_W-1:0] enq_s7;
+  reg delayed_s7;
+  reg [DELAY_CLASS_W-1:0] delay_class_s7;
+  reg [STAMP_W-1:0] stamp_s7;
+  reg st_valid_s7;
+  reg [REASON_W-1:0] reason_s7;
+  wire accept_s7;
 
   // commit select: a state command takes the slot of one commit
   always @(posedge clk or negedge rst_n) begin
@@ -449,13 +472,13 @@ module cvy_sta_cmt (
       .prof_s2(action_s2[ACT_RATE_PROF_LSB+:PROF_W]),
       .len_s2(len_s2),
       .start_s2(start_s2),
-      .rate_on_s4(rate_on_s4),
-      .over_s4(over_s4),
-      .start_s4(op_start_s4),
-      .cost_s4(op_cost_s4),
-      .limit_s4(op_limit_s4),
-      .ceiling_s4(op_ceiling_s4),
-      .restart_s4(op_restart_s4)
+      .rate_on_s5(rate_on_s5),
+      .over_s5(over_s5),
+      .start_s5(op_start_s5),
+      .cost_s5(op_cost_s5),
+      .limit_s5(op_limit_s5),
+      .ceiling_s5(op_ceiling_s5),
+      .restart_s5(op_restart_s5)
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -549,18 +572,6 @@ module cvy_sta_cmt (
     st_time_s4 <= st_time_s3;
   end
 
-  // state operation: the generation and rate check of a hit, or a state command
-  assign clean_s4 = (early_reason_s4 == RSN_NONE) && !dest_empty_s4 && !secured_s4;
-
-  assign op_valid_s4 = (cmt_valid_s4 && hit_s4) || st_valid_s4;
-  assign op_cmd_s4 = st_valid_s4;
-  assign op_code_s4 = st_op_s4;
-  assign op_index_s4 = st_valid_s4 ? st_index_s4 : state_idx_s4;
-  assign op_gen_s4 = gen_s4;
-  assign op_fresh_s4 = st_fresh_s4;
-  assign op_time_s4 = st_time_s4;
-  assign op_rate_s4 = clean_s4 && rate_on_s4 && !over_s4;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cmt_valid_s5 <= 1'b0;
@@ -572,12 +583,12 @@ module cvy_sta_cmt (
   end
 
   always @(posedge clk) begin
+    hit_s5 <= hit_s4;
     early_reason_s5 <= early_reason_s4;
     dest_empty_s5 <= dest_empty_s4;
     secured_s5 <= secured_s4;
-    rate_on_s5 <= rate_on_s4;
-    over_s5 <= over_s4;
     state_idx_s5 <= state_idx_s4;
+    gen_s5 <= gen_s4;
     source_s5 <= source_s4;
     handle_valid_s5 <= handle_valid_s4;
     handle_s5 <= handle_s4;
@@ -587,7 +598,23 @@ module cvy_sta_cmt (
     delayed_s5 <= delayed_s4;
     delay_class_s5 <= delay_class_s4;
     stamp_s5 <= stamp_s4;
+    st_op_s5 <= st_op_s4;
+    st_index_s5 <= st_index_s4;
+    st_fresh_s5 <= st_fresh_s4;
+    st_time_s5 <= st_time_s4;
   end
+
+  // state operation: the generation and rate check of a hit, or a state command
+  assign clean_s5 = (early_reason_s5 == RSN_NONE) && !dest_empty_s5 && !secured_s5;
+
+  assign op_valid_s5 = (cmt_valid_s5 && hit_s5) || st_valid_s5;
+  assign op_cmd_s5 = st_valid_s5;
+  assign op_code_s5 = st_op_s5;
+  assign op_index_s5 = st_valid_s5 ? st_index_s5 : state_idx_s5;
+  assign op_gen_s5 = gen_s5;
+  assign op_fresh_s5 = st_fresh_s5;
+  assign op_time_s5 = st_time_s5;
+  assign op_rate_s5 = clean_s5 && rate_on_s5 && !over_s5;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -617,24 +644,52 @@ module cvy_sta_cmt (
     stamp_s6 <= stamp_s5;
   end
 
-  // outcome, in rule order. No MAC unit yet, so a secured PDU fails closed.
-  always @(*) begin
-    if (early_reason_s6 != RSN_NONE) begin
-      reason_s6 = early_reason_s6;
-    end else if (!gen_ok_s6) begin
-      reason_s6 = RSN_REPLACED;
-    end else if (dest_empty_s6) begin
-      reason_s6 = RSN_NO_ROUTE;
-    end else if (secured_s6) begin
-      reason_s6 = RSN_MAC;
-    end else if (rate_on_s6 && (over_s6 || !rate_pass_s6)) begin
-      reason_s6 = RSN_RATE;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmt_valid_s7 <= 1'b0;
+      st_valid_s7  <= 1'b0;
     end else begin
-      reason_s6 = RSN_NONE;
+      cmt_valid_s7 <= cmt_valid_s6;
+      st_valid_s7  <= st_valid_s6;
     end
   end
 
-  assign accept_s6 = (reason_s6 == RSN_NONE);
+  always @(posedge clk) begin
+    early_reason_s7 <= early_reason_s6;
+    dest_empty_s7 <= dest_empty_s6;
+    secured_s7 <= secured_s6;
+    rate_on_s7 <= rate_on_s6;
+    over_s7 <= over_s6;
+    state_idx_s7 <= state_idx_s6;
+    source_s7 <= source_s6;
+    handle_valid_s7 <= handle_valid_s6;
+    handle_s7 <= handle_s6;
+    dest_count_s7 <= dest_count_s6;
+    dest_s7 <= dest_s6;
+    enq_s7 <= enq_s6;
+    delayed_s7 <= delayed_s6;
+    delay_class_s7 <= delay_class_s6;
+    stamp_s7 <= stamp_s6;
+  end
+
+  // outcome, in rule order. No MAC unit yet, so a secured PDU fails closed.
+  always @(*) begin
+    if (early_reason_s7 != RSN_NONE) begin
+      reason_s7 = early_reason_s7;
+    end else if (!gen_ok_s7) begin
+      reason_s7 = RSN_REPLACED;
+    end else if (dest_empty_s7) begin
+      reason_s7 = RSN_NO_ROUTE;
+    end else if (secured_s7) begin
+      reason_s7 = RSN_MAC;
+    end else if (rate_on_s7 && (over_s7 || !rate_pass_s7)) begin
+      reason_s7 = RSN_RATE;
+    end else begin
+      reason_s7 = RSN_NONE;
+    end
+  end
+
+  assign accept_s7 = (reason_s7 == RSN_NONE);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -657,24 +712,24 @@ module cvy_sta_cmt (
       sta_st_rd_rate_time <= {RATE_TIME_W{1'b0}};
       sta_st_rd_gen <= {GEN_W{1'b0}};
     end else begin
-      sta_ev_valid <= cmt_valid_s6;
-      sta_ev_accept <= accept_s6;
-      sta_ev_reason <= reason_s6;
-      sta_ev_source <= source_s6;
-      sta_ev_state_idx <= state_idx_s6;
-      sta_ref_valid <= cmt_valid_s6 && handle_valid_s6;
-      sta_ref_handle <= handle_s6;
-      sta_ref_count <= accept_s6 ? dest_count_s6 : {PORT_W{1'b0}};
-      sta_out_valid <= cmt_valid_s6 && accept_s6;
-      sta_out_dest <= dest_s6;
-      sta_out_entry <= enq_s6;
-      sta_out_delayed <= delayed_s6;
-      sta_out_delay_class <= delay_class_s6;
-      sta_out_stamp <= stamp_s6;
-      sta_st_done <= st_valid_s6;
-      sta_st_rd_fresh <= value_s6[STATE_FRESH_LSB+:FRESH_W];
-      sta_st_rd_rate_time <= value_s6[STATE_TIME_LSB+:RATE_TIME_W];
-      sta_st_rd_gen <= value_s6[STATE_GEN_LSB+:GEN_W];
+      sta_ev_valid <= cmt_valid_s7;
+      sta_ev_accept <= accept_s7;
+      sta_ev_reason <= reason_s7;
+      sta_ev_source <= source_s7;
+      sta_ev_state_idx <= state_idx_s7;
+      sta_ref_valid <= cmt_valid_s7 && handle_valid_s7;
+      sta_ref_handle <= handle_s7;
+      sta_ref_count <= accept_s7 ? dest_count_s7 : {PORT_W{1'b0}};
+      sta_out_valid <= cmt_valid_s7 && accept_s7;
+      sta_out_dest <= dest_s7;
+      sta_out_entry <= enq_s7;
+      sta_out_delayed <= delayed_s7;
+      sta_out_delay_class <= delay_class_s7;
+      sta_out_stamp <= stamp_s7;
+      sta_st_done <= st_valid_s7;
+      sta_st_rd_fresh <= value_s7[STATE_FRESH_LSB+:FRESH_W];
+      sta_st_rd_rate_time <= value_s7[STATE_TIME_LSB+:RATE_TIME_W];
+      sta_st_rd_gen <= value_s7[STATE_GEN_LSB+:GEN_W];
     end
   end
 

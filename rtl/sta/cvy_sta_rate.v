@@ -6,13 +6,13 @@ module cvy_sta_rate (
     prof_s2,
     len_s2,
     start_s2,
-    rate_on_s4,
-    over_s4,
-    start_s4,
-    cost_s4,
-    limit_s4,
-    ceiling_s4,
-    restart_s4
+    rate_on_s5,
+    over_s5,
+    start_s5,
+    cost_s5,
+    limit_s5,
+    ceiling_s5,
+    restart_s5
 );
 
   `include "cvy_defs.vh"
@@ -20,8 +20,8 @@ module cvy_sta_rate (
   localparam START_W = TIME_W - FRAC_W;
   localparam PROD_W = LEN_W + RATE_COST_W;
   localparam TAU_W = RATE_BURST_W + FRAC_W;
-  localparam OVER_W = TAU_W + 2;
   localparam [LEN_W-1:0] ONE_UNIT = 1;
+  localparam [RATE_TIME_W-1:0] LOW_ONE = 1;
 
   input wire clk;
   input wire [NUM_PROF*RATE_MODE_W-1:0] cfg_rate_mode;
@@ -30,13 +30,13 @@ module cvy_sta_rate (
   input wire [PROF_W-1:0] prof_s2;
   input wire [LEN_W-1:0] len_s2;
   input wire [START_W-1:0] start_s2;
-  output reg rate_on_s4;
-  output wire over_s4;
-  output reg [START_W-1:0] start_s4;
-  output wire [PROD_W-1:0] cost_s4;
-  output wire [RATE_TIME_W-1:0] limit_s4;
-  output reg [RATE_TIME_W-1:0] ceiling_s4;
-  output wire [RATE_TIME_W-1:0] restart_s4;
+  output reg rate_on_s5;
+  output wire over_s5;
+  output reg [START_W-1:0] start_s5;
+  output wire [PROD_W-1:0] cost_s5;
+  output wire [RATE_TIME_W-1:0] limit_s5;
+  output wire [RATE_TIME_W-1:0] ceiling_s5;
+  output wire [RATE_TIME_W-1:0] restart_s5;
 
   integer row;
 
@@ -52,7 +52,6 @@ module cvy_sta_rate (
 
   // cost product in carry-save form
   wire [LEN_W-1:0] count_s3;
-  wire [RATE_TIME_W-1:0] time_s3;
   reg [PROD_W-1:0] rows_s3[0:LEN_W-1];
   reg [PROD_W-1:0] level1_s3[0:7];
   reg [PROD_W-1:0] level2_s3[0:5];
@@ -61,11 +60,23 @@ module cvy_sta_rate (
   wire [PROD_W-1:0] sum_s3;
   wire [PROD_W-1:0] carry_s3;
 
-  // sums
-  reg [PROD_W-1:0] sum_s4;
-  reg [PROD_W-1:0] carry_s4;
-  reg [TAU_W-1:0] tau_s4;
-  wire [OVER_W-1:0] spare_s4;
+  // every result as two rows
+  wire [RATE_TIME_W-1:0] time_s3;
+  wire [RATE_TIME_W-1:0] tau_wide_s3;
+  wire [RATE_TIME_W-1:0] sum_wide_s3;
+  wire [RATE_TIME_W-1:0] carry_wide_s3;
+  wire [RATE_TIME_W-1:0] restart_a_s3;
+  wire [RATE_TIME_W-1:0] restart_b_s3;
+  wire [RATE_TIME_W-1:0] spare_a_s3;
+  wire [RATE_TIME_W-1:0] spare_b_s3;
+  wire [RATE_TIME_W-1:0] limit_a_s3;
+  wire [RATE_TIME_W-1:0] limit_b_s3;
+
+  reg rate_on_s4;
+  reg [START_W-1:0] start_s4;
+  wire [RATE_TIME_W-1:0] cost_wide_s5;
+  wire [RATE_TIME_W-1:0] spare_s5;
+  wire unused_sum_bits;
 
   function automatic [PROD_W-1:0] csa_sum;
     input [PROD_W-1:0] a;
@@ -86,6 +97,25 @@ module cvy_sta_rate (
     end
   endfunction
 
+  // the same at full width, where sums wrap modulo 2^64
+  function automatic [RATE_TIME_W-1:0] wide_sum;
+    input [RATE_TIME_W-1:0] a;
+    input [RATE_TIME_W-1:0] b;
+    input [RATE_TIME_W-1:0] c;
+    begin
+      wide_sum = a ^ b ^ c;
+    end
+  endfunction
+
+  function automatic [RATE_TIME_W-1:0] wide_carry;
+    input [RATE_TIME_W-1:0] a;
+    input [RATE_TIME_W-1:0] b;
+    input [RATE_TIME_W-1:0] c;
+    begin
+      wide_carry = ((a & b) | (a & c) | (b & c)) << 1;
+    end
+  endfunction
+
   assign mode_s2 = cfg_rate_mode[prof_s2*RATE_MODE_W+:RATE_MODE_W];
   assign unit_cost_s2 = cfg_rate_cost[prof_s2*RATE_COST_W+:RATE_COST_W];
   assign burst_s2 = cfg_rate_burst[prof_s2*RATE_BURST_W+:RATE_BURST_W];
@@ -102,7 +132,6 @@ module cvy_sta_rate (
 
   // cost is length times the unit cost for a byte bucket, else the unit cost
   assign count_s3 = (mode_s3 == RATE_BUCKET_BYTES) ? len_s3 : ONE_UNIT;
-  assign time_s3  = {start_s3, {FRAC_W{1'b0}}};
 
   // eleven partial products reduced to two rows
   always @(*) begin
@@ -130,26 +159,72 @@ module cvy_sta_rate (
     level4_s3[2] = level3_s3[3];
   end
 
-  assign sum_s3   = csa_sum(level4_s3[0], level4_s3[1], level4_s3[2]);
+  assign sum_s3 = csa_sum(level4_s3[0], level4_s3[1], level4_s3[2]);
   assign carry_s3 = csa_carry(level4_s3[0], level4_s3[1], level4_s3[2]);
+
+  // Each result is t + tau - c, t + c or tau - c, reduced here to two rows
+  // and added over the next two stages. The negation uses -x = ~x + 1, and
+  // the two ones go into the free low bit of a carry row or the carry in.
+  assign time_s3 = {start_s3, {FRAC_W{1'b0}}};
+  assign tau_wide_s3 = {{(RATE_TIME_W - TAU_W) {1'b0}}, tau_s3};
+  assign sum_wide_s3 = {{(RATE_TIME_W - PROD_W) {1'b0}}, sum_s3};
+  assign carry_wide_s3 = {{(RATE_TIME_W - PROD_W) {1'b0}}, carry_s3};
+
+  assign restart_a_s3 = wide_sum(time_s3, sum_wide_s3, carry_wide_s3);
+  assign restart_b_s3 = wide_carry(time_s3, sum_wide_s3, carry_wide_s3);
+  assign spare_a_s3 = wide_sum(tau_wide_s3, ~sum_wide_s3, ~carry_wide_s3);
+  assign spare_b_s3 = wide_carry(tau_wide_s3, ~sum_wide_s3, ~carry_wide_s3) | LOW_ONE;
+  assign limit_a_s3 = wide_sum(time_s3, spare_a_s3, spare_b_s3);
+  assign limit_b_s3 = wide_carry(time_s3, spare_a_s3, spare_b_s3) | LOW_ONE;
+
+  cvy_sta_sum u_cost (
+      .clk(clk),
+      .a_s3(sum_wide_s3),
+      .b_s3(carry_wide_s3),
+      .sum_s5(cost_wide_s5)
+  );
+
+  cvy_sta_sum u_restart (
+      .clk(clk),
+      .a_s3(restart_a_s3),
+      .b_s3(restart_b_s3),
+      .sum_s5(restart_s5)
+  );
+
+  cvy_sta_sum u_limit (
+      .clk(clk),
+      .a_s3(limit_a_s3),
+      .b_s3(limit_b_s3),
+      .sum_s5(limit_s5)
+  );
+
+  cvy_sta_sum u_ceiling (
+      .clk(clk),
+      .a_s3(time_s3),
+      .b_s3(tau_wide_s3),
+      .sum_s5(ceiling_s5)
+  );
+
+  cvy_sta_sum #(
+      .CARRY_IN(1)
+  ) u_spare (
+      .clk(clk),
+      .a_s3(spare_a_s3),
+      .b_s3(spare_b_s3),
+      .sum_s5(spare_s5)
+  );
 
   always @(posedge clk) begin
     rate_on_s4 <= (mode_s3 != RATE_OFF);
-    start_s4 <= start_s3;
-    tau_s4 <= tau_s3;
-    ceiling_s4 <= time_s3 + {{(RATE_TIME_W - TAU_W) {1'b0}}, tau_s3};
-    sum_s4 <= sum_s3;
-    carry_s4 <= carry_s3;
+    rate_on_s5 <= rate_on_s4;
+    start_s4   <= start_s3;
+    start_s5   <= start_s4;
   end
 
-  // every sum that does not need the stored time
-  assign cost_s4 = sum_s4 + carry_s4;
-  assign limit_s4 = ceiling_s4 - {{(RATE_TIME_W - PROD_W) {1'b0}}, sum_s4} -
-      {{(RATE_TIME_W - PROD_W) {1'b0}}, carry_s4};
-  assign restart_s4 = {start_s4, {FRAC_W{1'b0}}} + {{(RATE_TIME_W - PROD_W) {1'b0}}, sum_s4} +
-      {{(RATE_TIME_W - PROD_W) {1'b0}}, carry_s4};
-  assign spare_s4 = {2'b00, tau_s4} - {{(OVER_W - PROD_W) {1'b0}}, sum_s4} -
-      {{(OVER_W - PROD_W) {1'b0}}, carry_s4};
-  assign over_s4 = spare_s4[OVER_W-1];
+  // the product never reaches bit PROD_W, and tau - c is negative when the
+  // cost exceeds the burst
+  assign cost_s5 = cost_wide_s5[PROD_W-1:0];
+  assign over_s5 = spare_s5[RATE_TIME_W-1];
+  assign unused_sum_bits = ^{cost_wide_s5[RATE_TIME_W-1:PROD_W], spare_s5[RATE_TIME_W-2:0]};
 
 endmodule

@@ -111,6 +111,9 @@ module cvy_sta_roq (
   wire [PDU_W-1:0] pdu_wdata;
   wire [PDU_W-1:0] pdu_rdata;
   wire [END_W-1:0] end_rdata;
+  reg end_wr_en;
+  reg [IDX_W-1:0] end_wr_addr;
+  reg [END_W-1:0] end_wr_data;
   wire unused_rd_index;
 
   // message order within a cycle is key, pdu, end
@@ -246,6 +249,22 @@ module cvy_sta_roq (
 
   assign {cmt_handle_valid, cmt_handle, cmt_len, cmt_pdu_reason} = pdu_rdata;
 
+  // End records are written a cycle late to keep the enable decode off the
+  // message path. The commit reads a record no earlier than three cycles
+  // after its message, through the registered ready.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_wr_en <= 1'b0;
+    end else begin
+      end_wr_en <= end_closes;
+    end
+  end
+
+  always @(posedge clk) begin
+    end_wr_addr <= end_wr[IDX_W-1:0];
+    end_wr_data <= {end_reason, end_stamp};
+  end
+
   cvy_ram_tp #(
       .DEPTH(DEPTH),
       .WIDTH(END_W)
@@ -254,9 +273,9 @@ module cvy_sta_roq (
       .rd_en(cmt_rd_en),
       .rd_addr(cmt_rd_end_idx[IDX_W-1:0]),
       .rd_data(end_rdata),
-      .wr_en(end_closes),
-      .wr_addr(end_wr[IDX_W-1:0]),
-      .wr_data({end_reason, end_stamp})
+      .wr_en(end_wr_en),
+      .wr_addr(end_wr_addr),
+      .wr_data(end_wr_data)
   );
 
   assign {cmt_end_reason, cmt_end_stamp} = end_rdata;

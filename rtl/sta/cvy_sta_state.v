@@ -2,22 +2,22 @@ module cvy_sta_state (
     clk,
     rst_n,
     init_done,
-    op_valid_s4,
-    op_cmd_s4,
-    op_code_s4,
-    op_index_s4,
-    op_gen_s4,
-    op_fresh_s4,
-    op_time_s4,
-    op_rate_s4,
-    op_start_s4,
-    op_cost_s4,
-    op_limit_s4,
-    op_ceiling_s4,
-    op_restart_s4,
-    gen_ok_s6,
-    rate_pass_s6,
-    value_s6
+    op_valid_s5,
+    op_cmd_s5,
+    op_code_s5,
+    op_index_s5,
+    op_gen_s5,
+    op_fresh_s5,
+    op_time_s5,
+    op_rate_s5,
+    op_start_s5,
+    op_cost_s5,
+    op_limit_s5,
+    op_ceiling_s5,
+    op_restart_s5,
+    gen_ok_s7,
+    rate_pass_s7,
+    value_s7
 );
 
   `include "cvy_defs.vh"
@@ -29,61 +29,61 @@ module cvy_sta_state (
   input wire clk;
   input wire rst_n;
   output reg init_done;
-  input wire op_valid_s4;
-  input wire op_cmd_s4;
-  input wire [ST_OP_W-1:0] op_code_s4;
-  input wire [STATE_IDX_W-1:0] op_index_s4;
-  input wire [GEN_W-1:0] op_gen_s4;
-  input wire [FRESH_W-1:0] op_fresh_s4;
-  input wire [RATE_TIME_W-1:0] op_time_s4;
-  input wire op_rate_s4;
-  input wire [START_W-1:0] op_start_s4;
-  input wire [PROD_W-1:0] op_cost_s4;
-  input wire [RATE_TIME_W-1:0] op_limit_s4;
-  input wire [RATE_TIME_W-1:0] op_ceiling_s4;
-  input wire [RATE_TIME_W-1:0] op_restart_s4;
-  output reg gen_ok_s6;
-  output reg rate_pass_s6;
-  output reg [STATE_W-1:0] value_s6;
+  input wire op_valid_s5;
+  input wire op_cmd_s5;
+  input wire [ST_OP_W-1:0] op_code_s5;
+  input wire [STATE_IDX_W-1:0] op_index_s5;
+  input wire [GEN_W-1:0] op_gen_s5;
+  input wire [FRESH_W-1:0] op_fresh_s5;
+  input wire [RATE_TIME_W-1:0] op_time_s5;
+  input wire op_rate_s5;
+  input wire [START_W-1:0] op_start_s5;
+  input wire [PROD_W-1:0] op_cost_s5;
+  input wire [RATE_TIME_W-1:0] op_limit_s5;
+  input wire [RATE_TIME_W-1:0] op_ceiling_s5;
+  input wire [RATE_TIME_W-1:0] op_restart_s5;
+  output reg gen_ok_s7;
+  output reg rate_pass_s7;
+  output reg [STATE_W-1:0] value_s7;
 
   reg [STATE_IDX_W-1:0] sweep_index;
 
-  reg valid_s5;
-  reg init_s5;
-  reg [STATE_IDX_W-1:0] index_s5;
-  reg [GEN_W-1:0] gen_s5;
-  reg [FRESH_W-1:0] fresh_s5;
-  reg [RATE_TIME_W-1:0] time_s5;
-  reg rate_s5;
-  reg [START_W-1:0] start_s5;
-  reg [PROD_W-1:0] cost_s5;
-  reg [RATE_TIME_W-1:0] limit_s5;
-  reg [RATE_TIME_W-1:0] ceiling_s5;
-  reg [RATE_TIME_W-1:0] restart_s5;
-  reg forward_s6_s5;
-  reg forward_s7_s5;
-
   reg valid_s6;
+  reg init_s6;
   reg [STATE_IDX_W-1:0] index_s6;
+  reg [GEN_W-1:0] gen_s6;
+  reg [FRESH_W-1:0] fresh_s6;
+  reg [RATE_TIME_W-1:0] time_s6;
+  reg rate_s6;
+  reg [START_W-1:0] start_s6;
+  reg [PROD_W-1:0] cost_s6;
+  reg [RATE_TIME_W-1:0] limit_s6;
+  reg [RATE_TIME_W-1:0] ceiling_s6;
+  reg [RATE_TIME_W-1:0] restart_s6;
+  reg forward_s7_s6;
+  reg forward_s8_s6;
 
-  reg [STATE_W-1:0] value_s7;
+  reg valid_s7;
+  reg [STATE_IDX_W-1:0] index_s7;
 
-  wire [STATE_W-1:0] ram_rdata_s5;
-  wire [STATE_W-1:0] current_s5;
-  wire [GEN_W-1:0] current_gen_s5;
-  wire gen_ok_s5;
-  wire [RATE_TIME_W-1:0] stored_s5;
-  wire [RATE_TIME_W-1:0] above_ceiling_s5;
-  wire [RATE_TIME_W-1:0] above_limit_s5;
-  wire [RATE_TIME_W-1:0] above_start_s5;
-  wire idle_s5;
-  wire within_s5;
-  wire late_s5;
-  wire pass_s5;
-  wire [RATE_TIME_W-1:0] advance_s5;
-  wire [RATE_TIME_W-1:0] rate_next_s5;
-  wire rate_write_s5;
-  reg [STATE_W-1:0] next_s5;
+  reg [STATE_W-1:0] value_s8;
+
+  wire [STATE_W-1:0] ram_rdata_s6;
+  wire [STATE_W-1:0] current_s6;
+  wire [GEN_W-1:0] current_gen_s6;
+  wire gen_ok_s6;
+  wire [RATE_TIME_W-1:0] stored_s6;
+  wire [RATE_TIME_W-1:0] above_ceiling_s6;
+  wire [RATE_TIME_W-1:0] above_limit_s6;
+  wire [RATE_TIME_W-1:0] above_start_s6;
+  wire idle_s6;
+  wire within_s6;
+  wire late_s6;
+  wire pass_s6;
+  wire [RATE_TIME_W-1:0] advance_s6;
+  wire [RATE_TIME_W-1:0] rate_next_s6;
+  wire rate_write_s6;
+  reg [STATE_W-1:0] next_s6;
   wire ram_wr_en;
   wire [STATE_IDX_W-1:0] ram_wr_addr;
   wire [STATE_W-1:0] ram_wr_data;
@@ -105,89 +105,89 @@ module cvy_sta_state (
   // has not reached the ram yet, so its value is forwarded.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s5 <= 1'b0;
-      forward_s6_s5 <= 1'b0;
-      forward_s7_s5 <= 1'b0;
+      valid_s6 <= 1'b0;
+      forward_s7_s6 <= 1'b0;
+      forward_s8_s6 <= 1'b0;
     end else begin
-      valid_s5 <= op_valid_s4;
-      forward_s6_s5 <= valid_s5 && (index_s5 == op_index_s4);
-      forward_s7_s5 <= valid_s6 && (index_s6 == op_index_s4);
+      valid_s6 <= op_valid_s5;
+      forward_s7_s6 <= valid_s6 && (index_s6 == op_index_s5);
+      forward_s8_s6 <= valid_s7 && (index_s7 == op_index_s5);
     end
   end
 
   always @(posedge clk) begin
-    init_s5 <= op_cmd_s4 && (op_code_s4 == ST_OP_INIT);
-    index_s5 <= op_index_s4;
-    gen_s5 <= op_gen_s4;
-    fresh_s5 <= op_fresh_s4;
-    time_s5 <= op_time_s4;
-    rate_s5 <= op_valid_s4 && !op_cmd_s4 && op_rate_s4;
-    start_s5 <= op_start_s4;
-    cost_s5 <= op_cost_s4;
-    limit_s5 <= op_limit_s4;
-    ceiling_s5 <= op_ceiling_s4;
-    restart_s5 <= op_restart_s4;
+    init_s6 <= op_cmd_s5 && (op_code_s5 == ST_OP_INIT);
+    index_s6 <= op_index_s5;
+    gen_s6 <= op_gen_s5;
+    fresh_s6 <= op_fresh_s5;
+    time_s6 <= op_time_s5;
+    rate_s6 <= op_valid_s5 && !op_cmd_s5 && op_rate_s5;
+    start_s6 <= op_start_s5;
+    cost_s6 <= op_cost_s5;
+    limit_s6 <= op_limit_s5;
+    ceiling_s6 <= op_ceiling_s5;
+    restart_s6 <= op_restart_s5;
   end
 
   // modify stage
-  assign current_s5 = forward_s6_s5 ? value_s6 : (forward_s7_s5 ? value_s7 : ram_rdata_s5);
-  assign current_gen_s5 = current_s5[STATE_GEN_LSB+:GEN_W];
-  assign gen_ok_s5 = (current_gen_s5 == gen_s5);
+  assign current_s6 = forward_s7_s6 ? value_s7 : (forward_s8_s6 ? value_s8 : ram_rdata_s6);
+  assign current_gen_s6 = current_s6[STATE_GEN_LSB+:GEN_W];
+  assign gen_ok_s6 = (current_gen_s6 == gen_s6);
 
   // rate check on the stored time, every difference taken modulo 2^64 as signed
-  assign stored_s5 = current_s5[STATE_TIME_LSB+:RATE_TIME_W];
-  assign above_ceiling_s5 = stored_s5 - ceiling_s5;
-  assign above_limit_s5 = stored_s5 - limit_s5;
-  assign above_start_s5 = stored_s5 - {start_s5, {FRAC_W{1'b0}}};
-  assign idle_s5 = !above_ceiling_s5[RATE_TIME_W-1] && (stored_s5 != ceiling_s5);
-  assign within_s5 = above_limit_s5[RATE_TIME_W-1] || (stored_s5 == limit_s5);
-  assign late_s5 = above_start_s5[RATE_TIME_W-1];
-  assign pass_s5 = idle_s5 || within_s5;
+  assign stored_s6 = current_s6[STATE_TIME_LSB+:RATE_TIME_W];
+  assign above_ceiling_s6 = stored_s6 - ceiling_s6;
+  assign above_limit_s6 = stored_s6 - limit_s6;
+  assign above_start_s6 = stored_s6 - {start_s6, {FRAC_W{1'b0}}};
+  assign idle_s6 = !above_ceiling_s6[RATE_TIME_W-1] && (stored_s6 != ceiling_s6);
+  assign within_s6 = above_limit_s6[RATE_TIME_W-1] || (stored_s6 == limit_s6);
+  assign late_s6 = above_start_s6[RATE_TIME_W-1];
+  assign pass_s6 = idle_s6 || within_s6;
 
-  assign advance_s5 = stored_s5 + {{(RATE_TIME_W - PROD_W) {1'b0}}, cost_s5};
-  assign rate_next_s5 = (idle_s5 || late_s5) ? restart_s5 : advance_s5;
-  assign rate_write_s5 = rate_s5 && gen_ok_s5 && pass_s5;
+  assign advance_s6 = stored_s6 + {{(RATE_TIME_W - PROD_W) {1'b0}}, cost_s6};
+  assign rate_next_s6 = (idle_s6 || late_s6) ? restart_s6 : advance_s6;
+  assign rate_write_s6 = rate_s6 && gen_ok_s6 && pass_s6;
 
   always @(*) begin
-    next_s5 = current_s5;
-    if (init_s5) begin
-      next_s5[STATE_FRESH_LSB+:FRESH_W] = fresh_s5;
-      next_s5[STATE_TIME_LSB+:RATE_TIME_W] = time_s5;
-      next_s5[STATE_GEN_LSB+:GEN_W] = current_gen_s5 + 1'b1;
-    end else if (rate_write_s5) begin
-      next_s5[STATE_TIME_LSB+:RATE_TIME_W] = rate_next_s5;
+    next_s6 = current_s6;
+    if (init_s6) begin
+      next_s6[STATE_FRESH_LSB+:FRESH_W] = fresh_s6;
+      next_s6[STATE_TIME_LSB+:RATE_TIME_W] = time_s6;
+      next_s6[STATE_GEN_LSB+:GEN_W] = current_gen_s6 + 1'b1;
+    end else if (rate_write_s6) begin
+      next_s6[STATE_TIME_LSB+:RATE_TIME_W] = rate_next_s6;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s6 <= 1'b0;
+      valid_s7 <= 1'b0;
     end else begin
-      valid_s6 <= valid_s5;
+      valid_s7 <= valid_s6;
     end
   end
 
   always @(posedge clk) begin
-    index_s6 <= index_s5;
-    value_s6 <= next_s5;
-    gen_ok_s6 <= gen_ok_s5;
-    rate_pass_s6 <= pass_s5;
-    value_s7 <= value_s6;
+    index_s7 <= index_s6;
+    value_s7 <= next_s6;
+    gen_ok_s7 <= gen_ok_s6;
+    rate_pass_s7 <= pass_s6;
+    value_s8 <= value_s7;
   end
 
   // write stage, shared with the sweep
-  assign ram_wr_en   = valid_s6 || !init_done;
-  assign ram_wr_addr = init_done ? index_s6 : sweep_index;
-  assign ram_wr_data = init_done ? value_s6 : {STATE_W{1'b0}};
+  assign ram_wr_en   = valid_s7 || !init_done;
+  assign ram_wr_addr = init_done ? index_s7 : sweep_index;
+  assign ram_wr_data = init_done ? value_s7 : {STATE_W{1'b0}};
 
   cvy_ram_tp #(
       .DEPTH(NUM_STATE),
       .WIDTH(STATE_W)
   ) u_state_ram (
       .clk(clk),
-      .rd_en(op_valid_s4),
-      .rd_addr(op_index_s4),
-      .rd_data(ram_rdata_s5),
+      .rd_en(op_valid_s5),
+      .rd_addr(op_index_s5),
+      .rd_data(ram_rdata_s6),
       .wr_en(ram_wr_en),
       .wr_addr(ram_wr_addr),
       .wr_data(ram_wr_data)

@@ -3,16 +3,16 @@ module cvy_sta_state_chk (
     rst_n,
     init_done,
     sweep_index,
-    valid_s5,
-    init_s5,
-    index_s5,
-    rate_s5,
-    pass_s5,
-    gen_ok_s5,
-    cost_s5,
-    restart_s5,
-    current_s5,
-    next_s5,
+    valid_s6,
+    init_s6,
+    index_s6,
+    rate_s6,
+    pass_s6,
+    gen_ok_s6,
+    cost_s6,
+    restart_s6,
+    current_s6,
+    next_s6,
     ram_wr_en,
     ram_wr_addr,
     ram_wr_data
@@ -26,16 +26,16 @@ module cvy_sta_state_chk (
   input wire rst_n;
   input wire init_done;
   input wire [STATE_IDX_W-1:0] sweep_index;
-  input wire valid_s5;
-  input wire init_s5;
-  input wire [STATE_IDX_W-1:0] index_s5;
-  input wire rate_s5;
-  input wire pass_s5;
-  input wire gen_ok_s5;
-  input wire [PROD_W-1:0] cost_s5;
-  input wire [RATE_TIME_W-1:0] restart_s5;
-  input wire [STATE_W-1:0] current_s5;
-  input wire [STATE_W-1:0] next_s5;
+  input wire valid_s6;
+  input wire init_s6;
+  input wire [STATE_IDX_W-1:0] index_s6;
+  input wire rate_s6;
+  input wire pass_s6;
+  input wire gen_ok_s6;
+  input wire [PROD_W-1:0] cost_s6;
+  input wire [RATE_TIME_W-1:0] restart_s6;
+  input wire [STATE_W-1:0] current_s6;
+  input wire [STATE_W-1:0] next_s6;
   input wire ram_wr_en;
   input wire [STATE_IDX_W-1:0] ram_wr_addr;
   input wire [STATE_W-1:0] ram_wr_data;
@@ -44,18 +44,18 @@ module cvy_sta_state_chk (
   // stage. The value an operation modifies must equal it, whatever mix of
   // ram data and forwarding produced that value.
   logic [STATE_W-1:0] shadow[NUM_STATE];
-  wire [STATE_W-1:0] shadow_value = shadow[index_s5];
+  wire [STATE_W-1:0] shadow_value = shadow[index_s6];
 
-  wire [RATE_TIME_W-1:0] time_before = current_s5[STATE_TIME_LSB+:RATE_TIME_W];
-  wire [RATE_TIME_W-1:0] time_after = next_s5[STATE_TIME_LSB+:RATE_TIME_W];
+  wire [RATE_TIME_W-1:0] time_before = current_s6[STATE_TIME_LSB+:RATE_TIME_W];
+  wire [RATE_TIME_W-1:0] time_after = next_s6[STATE_TIME_LSB+:RATE_TIME_W];
   wire [RATE_TIME_W-1:0] time_step = time_after - time_before;
-  wire rate_write = valid_s5 && !init_s5 && rate_s5 && gen_ok_s5 && pass_s5;
+  wire rate_write = valid_s6 && !init_s6 && rate_s6 && gen_ok_s6 && pass_s6;
 
   always @(posedge clk) begin
     if (!init_done && ram_wr_en) begin
       shadow[ram_wr_addr] <= ram_wr_data;
-    end else if (valid_s5) begin
-      shadow[index_s5] <= next_s5;
+    end else if (valid_s6) begin
+      shadow[index_s6] <= next_s6;
     end
   end
 
@@ -63,15 +63,15 @@ module cvy_sta_state_chk (
   endclocking
 
   default disable iff (!rst_n); a_forwarding :
-  assert property (valid_s5 |-> current_s5 === shadow_value)
+  assert property (valid_s6 |-> current_s6 === shadow_value)
   else
     $error(
         "state %0d modified from %h, expected %h",
         $sampled(
-            index_s5
+            index_s6
         ),
         $sampled(
-            current_s5
+            current_s6
         ),
         $sampled(
             shadow_value
@@ -79,11 +79,11 @@ module cvy_sta_state_chk (
     );
 
   a_no_ops_in_sweep :
-  assert property (!init_done |-> !valid_s5);
+  assert property (!init_done |-> !valid_s6);
 
   a_index_range :
-  assert property (valid_s5 |-> index_s5 < NUM_STATE)
-  else $error("state index %0d out of range", $sampled(index_s5));
+  assert property (valid_s6 |-> index_s6 < NUM_STATE)
+  else $error("state index %0d out of range", $sampled(index_s6));
 
   a_sweep_zero :
   assert property (!init_done |-> ram_wr_en && ram_wr_addr == sweep_index &&
@@ -91,19 +91,19 @@ module cvy_sta_state_chk (
 
   // only an init and a passing rate check move the rate time
   a_time_kept :
-  assert property (valid_s5 && !init_s5 && !rate_write |-> time_after == time_before)
-  else $error("rate time of state %0d changed without a pass", $sampled(index_s5));
+  assert property (valid_s6 && !init_s6 && !rate_write |-> time_after == time_before)
+  else $error("rate time of state %0d changed without a pass", $sampled(index_s6));
 
   // a pass moves the time to the restart value or forward by the cost
   a_time_step :
-  assert property (rate_write |-> time_after == restart_s5 ||
-                   time_step == {{(RATE_TIME_W - PROD_W) {1'b0}}, cost_s5})
-  else $error("rate time of state %0d stepped by %h", $sampled(index_s5), $sampled(time_step));
+  assert property (rate_write |-> time_after == restart_s6 ||
+                   time_step == {{(RATE_TIME_W - PROD_W) {1'b0}}, cost_s6})
+  else $error("rate time of state %0d stepped by %h", $sampled(index_s6), $sampled(time_step));
 
   a_rest_kept :
-  assert property (valid_s5 && !init_s5 |-> next_s5[STATE_FRESH_LSB+:FRESH_W] ==
-                   current_s5[STATE_FRESH_LSB+:FRESH_W] &&
-                   next_s5[STATE_GEN_LSB+:GEN_W] == current_s5[STATE_GEN_LSB+:GEN_W]);
+  assert property (valid_s6 && !init_s6 |-> next_s6[STATE_FRESH_LSB+:FRESH_W] ==
+                   current_s6[STATE_FRESH_LSB+:FRESH_W] &&
+                   next_s6[STATE_GEN_LSB+:GEN_W] == current_s6[STATE_GEN_LSB+:GEN_W]);
 
 endmodule
 
@@ -112,16 +112,16 @@ bind cvy_sta_state cvy_sta_state_chk u_cvy_sta_state_chk (
     .rst_n(rst_n),
     .init_done(init_done),
     .sweep_index(sweep_index),
-    .valid_s5(valid_s5),
-    .init_s5(init_s5),
-    .index_s5(index_s5),
-    .rate_s5(rate_s5),
-    .pass_s5(pass_s5),
-    .gen_ok_s5(gen_ok_s5),
-    .cost_s5(cost_s5),
-    .restart_s5(restart_s5),
-    .current_s5(current_s5),
-    .next_s5(next_s5),
+    .valid_s6(valid_s6),
+    .init_s6(init_s6),
+    .index_s6(index_s6),
+    .rate_s6(rate_s6),
+    .pass_s6(pass_s6),
+    .gen_ok_s6(gen_ok_s6),
+    .cost_s6(cost_s6),
+    .restart_s6(restart_s6),
+    .current_s6(current_s6),
+    .next_s6(next_s6),
     .ram_wr_en(ram_wr_en),
     .ram_wr_addr(ram_wr_addr),
     .ram_wr_data(ram_wr_data)

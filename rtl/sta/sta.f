@@ -1,6 +1,7 @@
 rtl/sta/cvy_sta_rr.v
 rtl/sta/cvy_sta_roq.v
 rtl/sta/cvy_sta_lkreq.v
+rtl/sta/cvy_sta_sum.v
 rtl/sta/cvy_sta_rate.v
 rtl/sta/cvy_sta_cmt.v
 rtl/sta/cvy_sta_state.v

@@ -61,8 +61,8 @@ from sta_model import (
 
 LOOKUP_LATENCY = 8
 # from the last message or result of an entry to its outcome: the registered
-# ready check, the commit select and seven pipeline stages
-MIN_COMMIT_LATENCY = 9
+# ready check, the commit select and eight pipeline stages
+MIN_COMMIT_LATENCY = 10
 INIT_TIMEOUT = 6000
 HOT_STATE = [3, 4, NUM_STATE - 1]
 
