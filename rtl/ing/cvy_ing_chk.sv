@@ -90,19 +90,20 @@ module cvy_ing_chk (
 
   localparam int OPEN_W = 8;
 
-  // receive streams, rules the environment must keep; sampled between the
-  // edges, where a testbench that drives on the edge cannot race them
+  // Receive streams, rules the environment must keep. They are sampled
+  // between the edges, where a testbench that drives on the edge cannot race
+  // them. The properties read the ports themselves: Verilator updates a net
+  // assigned from ports that a testbench wrote through VPI only at its next
+  // evaluation, after the sampling at that falling edge, so a copy lags by
+  // one cycle.
   for (genvar p = 0; p < NUM_ETH; p++) begin : g_eth
-    wire [BEAT_W-1:0] data = eth_rx_tdata[p*BEAT_W+:BEAT_W];
-    wire [KEEP_W-1:0] keep = eth_rx_tkeep[p*KEEP_W+:KEEP_W];
-
     eth_hold :
     assert property (@(negedge clk) disable iff (!rst_n)
         eth_rx_tvalid[p] && !eth_rx_tready[p] |=>
         eth_rx_tvalid[p] && $stable(
-        data
+        eth_rx_tdata[p*BEAT_W+:BEAT_W]
     ) && $stable(
-        keep
+        eth_rx_tkeep[p*KEEP_W+:KEEP_W]
     ) && $stable(
         eth_rx_tlast[p]
     ) && $stable(
@@ -112,12 +113,13 @@ module cvy_ing_chk (
 
     eth_keep_full :
     assert property (@(negedge clk) disable iff (!rst_n)
-        eth_rx_tvalid[p] && !eth_rx_tlast[p] |-> keep == {KEEP_W{1'b1}})
+        eth_rx_tvalid[p] && !eth_rx_tlast[p] |-> eth_rx_tkeep[p*KEEP_W+:KEEP_W] == {KEEP_W{1'b1}})
     else $error("Ethernet port %0d: partial beat before the last", p);
 
     eth_keep_last :
     assert property (@(negedge clk) disable iff (!rst_n)
-        eth_rx_tvalid[p] && eth_rx_tlast[p] |-> keep != '0 && ((keep + 1'b1) & keep) == '0)
+        eth_rx_tvalid[p] && eth_rx_tlast[p] |-> eth_rx_tkeep[p*KEEP_W+:KEEP_W] != '0 &&
+        ((eth_rx_tkeep[p*KEEP_W+:KEEP_W] + 1'b1) & eth_rx_tkeep[p*KEEP_W+:KEEP_W]) == '0)
     else $error("Ethernet port %0d: last beat bytes not contiguous from byte 0", p);
 
     eth_ready_init :
@@ -126,22 +128,20 @@ module cvy_ing_chk (
   end
 
   for (genvar b = 0; b < NUM_CAN; b++) begin : g_can
-    wire [BEAT_W+CAN_ID_W+DLC_W+TIME_W+5-1:0] beat = {
-      can_rx_data[b*BEAT_W+:BEAT_W],
-      can_rx_id[b*CAN_ID_W+:CAN_ID_W],
-      can_rx_dlc[b*DLC_W+:DLC_W],
-      can_rx_stamp[b*TIME_W+:TIME_W],
-      can_rx_last[b],
-      can_rx_ide[b],
-      can_rx_fdf[b],
-      can_rx_brs[b],
-      can_rx_esi[b]
-    };
-
     can_hold :
     assert property (@(negedge clk) disable iff (!rst_n)
         can_rx_valid[b] && !can_rx_ready[b] |=> can_rx_valid[b] && $stable(
-        beat
+        {
+          can_rx_data[b*BEAT_W+:BEAT_W],
+          can_rx_id[b*CAN_ID_W+:CAN_ID_W],
+          can_rx_dlc[b*DLC_W+:DLC_W],
+          can_rx_stamp[b*TIME_W+:TIME_W],
+          can_rx_last[b],
+          can_rx_ide[b],
+          can_rx_fdf[b],
+          can_rx_brs[b],
+          can_rx_esi[b]
+        }
     ))
     else $error("CAN bus %0d changed a beat that was not taken", b);
 

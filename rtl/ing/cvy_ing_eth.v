@@ -105,6 +105,7 @@ module cvy_ing_eth (
   wire [KEY_W-1:0] key_s4;
   wire tun_start_s4;
   wire [POS_W-1:0] tun_p0_s4;
+  wire [POS_W-1:0] tun_hdr_s4;
   wire tun_udp_s4;
   wire csum_ok;
 
@@ -183,6 +184,7 @@ module cvy_ing_eth (
       .key_s4(key_s4),
       .tun_start_s4(tun_start_s4),
       .tun_p0_s4(tun_p0_s4),
+      .tun_hdr_s4(tun_hdr_s4),
       .tun_udp_s4(tun_udp_s4),
       .csum_ok(csum_ok)
   );
@@ -203,6 +205,7 @@ module cvy_ing_eth (
       .key_s4(key_s4),
       .tun_start_s4(tun_start_s4),
       .tun_p0_s4(tun_p0_s4),
+      .tun_hdr_s4(tun_hdr_s4),
       .tun_udp_s4(tun_udp_s4),
       .beat_valid_s6(beat_valid_s6),
       .beat_data_s6(beat_data_s6),

@@ -24,6 +24,7 @@ module cvy_ing_eth_parse (
     key_s4,
     tun_start_s4,
     tun_p0_s4,
+    tun_hdr_s4,
     tun_udp_s4,
     csum_ok
 );
@@ -37,7 +38,7 @@ module cvy_ing_eth_parse (
   localparam TPID_C = 16'h8100;
   localparam TPID_S = 16'h88a8;
   localparam PROTO_UDP = 8'd17;
-  localparam ACC_W = 22;
+  localparam CSUM_W = 16;
 
   input wire clk;
   input wire rst_n;
@@ -64,6 +65,7 @@ module cvy_ing_eth_parse (
   output reg [KEY_W-1:0] key_s4;
   output reg tun_start_s4;
   output reg [POS_W-1:0] tun_p0_s4;
+  output reg [POS_W-1:0] tun_hdr_s4;
   output reg tun_udp_s4;
   output reg csum_ok;
 
@@ -87,6 +89,28 @@ module cvy_ing_eth_parse (
     input [POS_W-4:0] beat;
     begin
       at_beat = (index == {1'b0, beat});
+    end
+  endfunction
+
+  // The header checksum is kept as two rows added with end-around carry,
+  // which keeps the sum modulo 0xffff without a carry chain.
+  function [CSUM_W-1:0] eac_sum;
+    input [CSUM_W-1:0] a;
+    input [CSUM_W-1:0] b;
+    input [CSUM_W-1:0] c;
+    begin
+      eac_sum = a ^ b ^ c;
+    end
+  endfunction
+
+  function [CSUM_W-1:0] eac_carry;
+    input [CSUM_W-1:0] a;
+    input [CSUM_W-1:0] b;
+    input [CSUM_W-1:0] c;
+    reg [CSUM_W-1:0] majority;
+    begin
+      majority  = (a & b) | (a & c) | (b & c);
+      eac_carry = {majority[CSUM_W-2:0], majority[CSUM_W-1]};
     end
   endfunction
 
@@ -214,7 +238,8 @@ module cvy_ing_eth_parse (
   reg ip_proto_ok_n;
   reg [15:0] ip_port_n;
   reg ip_udp_seen_n;
-  reg [15:0] csum_word[0:3];
+  reg [CSUM_W-1:0] csum_word[0:3];
+  reg [POS_W-1:0] word_pos;
 
   wire is_ip_s2;
   wire [POS_W-1:0] pos_frag;
@@ -226,7 +251,6 @@ module cvy_ing_eth_parse (
   wire [13:0] frag_word;
   wire [7:0] proto_byte;
   wire [15:0] port_word;
-  wire [POS_W-1:0] beat_pos_s2;
   integer k;
 
   assign is_ip_s2 = l2_done_s2 && (etype_s2 == ETYPE_IPV4);
@@ -243,7 +267,6 @@ module cvy_ing_eth_parse (
   assign port_word = {
     byte_of(beat_data_s2, pos_port[2:0]), byte_of(beat_data_s2, pos_port[2:0] + 3'd1)
   };
-  assign beat_pos_s2 = {beat_index_s2[7:0], 3'b000};
 
   always @(*) begin
     ip_ver_seen_n = ip_ver_seen;
@@ -293,10 +316,10 @@ module cvy_ing_eth_parse (
   // header words between the IPv4 header start and its end enter the checksum
   always @(*) begin
     for (k = 0; k < 4; k = k + 1) begin
+      word_pos = {beat_index_s2[POS_W-4:0], k[1:0], 1'b0};
       csum_word[k] = {byte_of(beat_data_s2, {k[1:0], 1'b0}), byte_of(beat_data_s2, {k[1:0], 1'b1})};
-      if (!is_ip_s2 || (beat_pos_s2 + {8'd0, k[1:0], 1'b0} < l3_s2) ||
-          (ip_ver_seen && (beat_pos_s2 + {8'd0, k[1:0], 1'b0} >= ip_l4))) begin
-        csum_word[k] = 16'd0;
+      if (!is_ip_s2 || (word_pos < l3_s2) || (ip_ver_seen && (word_pos >= ip_l4))) begin
+        csum_word[k] = {CSUM_W{1'b0}};
       end
     end
   end
@@ -321,7 +344,7 @@ module cvy_ing_eth_parse (
   reg proto_ok_s3;
   reg [15:0] port_s3;
   reg udp_seen_s3;
-  reg [17:0] csum_sum_s3;
+  reg [CSUM_W-1:0] csum_word_s3[0:3];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -372,8 +395,10 @@ module cvy_ing_eth_parse (
       proto_ok_s3 <= ip_proto_ok_n;
       port_s3 <= ip_port_n;
       udp_seen_s3 <= ip_udp_seen_n;
-      csum_sum_s3 <= {2'b00, csum_word[0]} + {2'b00, csum_word[1]} +
-          {2'b00, csum_word[2]} + {2'b00, csum_word[3]};
+      csum_word_s3[0] <= csum_word[0];
+      csum_word_s3[1] <= csum_word[1];
+      csum_word_s3[2] <= csum_word[2];
+      csum_word_s3[3] <= csum_word[3];
     end
   end
 
@@ -445,7 +470,19 @@ module cvy_ing_eth_parse (
     end
   end
 
-  reg [17:0] csum_sum_s4;
+  wire [CSUM_W-1:0] part_half_s3;
+  wire [CSUM_W-1:0] part_carry_s3;
+  wire [CSUM_W-1:0] csum_half_s3;
+  wire [CSUM_W-1:0] csum_carry_s3;
+  reg [CSUM_W-1:0] csum_half_s4;
+  reg [CSUM_W-1:0] csum_carry_s4;
+  reg csum_first_s4;
+
+  // four words to two rows
+  assign part_half_s3  = eac_sum(csum_word_s3[0], csum_word_s3[1], csum_word_s3[2]);
+  assign part_carry_s3 = eac_carry(csum_word_s3[0], csum_word_s3[1], csum_word_s3[2]);
+  assign csum_half_s3  = eac_sum(part_half_s3, part_carry_s3, csum_word_s3[3]);
+  assign csum_carry_s3 = eac_carry(part_half_s3, part_carry_s3, csum_word_s3[3]);
 
   always @(posedge clk) begin
     if (beat_valid_s3) begin
@@ -457,27 +494,42 @@ module cvy_ing_eth_parse (
       frame_len_s4 <= frame_len_s3;
       key_s4 <= decide_udp ? key_udp : key_eth;
       tun_p0_s4 <= decide_tun_udp ? (l4_s3 + 11'd8) : l3_s3;
+      tun_hdr_s4 <= decide_tun_udp ? (l4_s3 + 11'd8 + TUN_PDU_HDR[POS_W-1:0]) :
+          (l3_s3 + TUN_PDU_HDR[POS_W-1:0]);
       tun_udp_s4 <= decide_tun_udp;
-      csum_sum_s4 <= csum_sum_s3;
+      csum_half_s4 <= csum_half_s3;
+      csum_carry_s4 <= csum_carry_s3;
+      csum_first_s4 <= (beat_index_s3 == 9'd0);
     end
   end
 
-  // IPv4 header checksum, folded once at the end
-  reg [ACC_W-1:0] csum_acc;
-  wire [16:0] csum_fold;
+  // IPv4 header checksum. The two rows sum to 0xffff or 0x1fffe exactly
+  // when the ones' complement sum is 0xffff, and never reach zero together
+  // unless every word was zero.
+  reg  [CSUM_W-1:0] csum_acc_half;
+  reg  [CSUM_W-1:0] csum_acc_carry;
+  wire [CSUM_W-1:0] acc_half;
+  wire [CSUM_W-1:0] acc_carry;
+  wire [CSUM_W-1:0] mix_half;
+  wire [CSUM_W-1:0] mix_carry;
 
-  assign csum_fold = {1'b0, csum_acc[15:0]} + {11'd0, csum_acc[ACC_W-1:16]};
+  assign acc_half  = csum_first_s4 ? {CSUM_W{1'b0}} : csum_acc_half;
+  assign acc_carry = csum_first_s4 ? {CSUM_W{1'b0}} : csum_acc_carry;
+  assign mix_half  = eac_sum(acc_half, acc_carry, csum_half_s4);
+  assign mix_carry = eac_carry(acc_half, acc_carry, csum_half_s4);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      csum_acc <= {ACC_W{1'b0}};
-      csum_ok  <= 1'b0;
+      csum_acc_half <= {CSUM_W{1'b0}};
+      csum_acc_carry <= {CSUM_W{1'b0}};
+      csum_ok <= 1'b0;
     end else begin
       if (beat_valid_s4) begin
-        csum_acc <= ((beat_index_s4 == 9'd0) ? {ACC_W{1'b0}} : csum_acc) +
-            {{(ACC_W - 18) {1'b0}}, csum_sum_s4};
+        csum_acc_half  <= eac_sum(mix_half, mix_carry, csum_carry_s4);
+        csum_acc_carry <= eac_carry(mix_half, mix_carry, csum_carry_s4);
       end
-      csum_ok <= (csum_fold == 17'h0ffff) || (csum_fold == 17'h1fffe);
+      csum_ok <= (csum_acc_half == ~csum_acc_carry) ||
+          ((csum_acc_half & csum_acc_carry) == {CSUM_W{1'b1}});
     end
   end
 

@@ -37,11 +37,22 @@ module cvy_ing_fifo (
   wire [WIDTH-1:0] rd_data;
   wire pop_fire;
   wire [1:0] held;
+  wire room_now;
+  wire room_on_pop;
   wire rd_en;
+  wire [COUNT_W-1:0] in_ram_kept;
+  wire [COUNT_W-1:0] in_ram_read;
 
+  // A read goes out while fewer than two entries are held or in flight,
+  // counting the one a pop takes. The pop, which arrives late, only selects
+  // between two conditions known from registers.
   assign pop_fire = pop && out_valid;
-  assign held = {1'b0, out_valid} + {1'b0, spare_valid} + {1'b0, read_pending} - {1'b0, pop_fire};
-  assign rd_en = (in_ram != {COUNT_W{1'b0}}) && (held < 2'd2);
+  assign held = {1'b0, out_valid} + {1'b0, spare_valid} + {1'b0, read_pending};
+  assign room_now = (held < 2'd2);
+  assign room_on_pop = (held == 2'd2) && out_valid;
+  assign rd_en = (in_ram != {COUNT_W{1'b0}}) && (room_now || (room_on_pop && pop));
+  assign in_ram_kept = in_ram + {{(COUNT_W - 1) {1'b0}}, push};
+  assign in_ram_read = in_ram_kept - 1'b1;
 
   assign head_valid = out_valid;
   assign head_data = out_data;
@@ -76,7 +87,7 @@ module cvy_ing_fifo (
         rd_ptr <= rd_ptr + 1'b1;
       end
       count <= count + {{(COUNT_W - 1) {1'b0}}, push} - {{(COUNT_W - 1) {1'b0}}, pop_fire};
-      in_ram <= in_ram + {{(COUNT_W - 1) {1'b0}}, push} - {{(COUNT_W - 1) {1'b0}}, rd_en};
+      in_ram <= rd_en ? in_ram_read : in_ram_kept;
       read_pending <= rd_en;
     end
   end
@@ -98,17 +109,18 @@ module cvy_ing_fifo (
     end
   end
 
+  // At most two entries are held or in flight, so a read lands while the
+  // spare is empty. The spare can then take every read whether or not it is
+  // kept, which leaves the pop out of its wide enable.
   always @(posedge clk) begin
     if (!out_valid || pop_fire) begin
       if (spare_valid) begin
         out_data <= spare_data;
-        if (read_pending) begin
-          spare_data <= rd_data;
-        end
       end else if (read_pending) begin
         out_data <= rd_data;
       end
-    end else if (read_pending) begin
+    end
+    if (read_pending) begin
       spare_data <= rd_data;
     end
   end

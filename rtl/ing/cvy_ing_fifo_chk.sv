@@ -4,7 +4,10 @@ module cvy_ing_fifo_chk (
     push,
     pop,
     head_valid,
-    free
+    free,
+    out_valid,
+    spare_valid,
+    read_pending
 );
 
   parameter int DEPTH = 32;
@@ -17,6 +20,9 @@ module cvy_ing_fifo_chk (
   input logic pop;
   input logic head_valid;
   input logic [COUNT_W-1:0] free;
+  input logic out_valid;
+  input logic spare_valid;
+  input logic read_pending;
 
   no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> free != '0)
@@ -30,6 +36,15 @@ module cvy_ing_fifo_chk (
   assert property (@(posedge clk) disable iff (!rst_n) int'(free) <= DEPTH)
   else $error("queue count out of range");
 
+  // the output stage takes every read without a check of its own
+  read_room :
+  assert property (@(posedge clk) disable iff (!rst_n) read_pending |-> !spare_valid)
+  else $error("read lands on a full output stage");
+
+  spare_behind_out :
+  assert property (@(posedge clk) disable iff (!rst_n) spare_valid |-> out_valid)
+  else $error("spare entry without a head entry");
+
 endmodule
 
 bind cvy_ing_fifo cvy_ing_fifo_chk #(
@@ -40,5 +55,8 @@ bind cvy_ing_fifo cvy_ing_fifo_chk #(
     .push(push),
     .pop(pop),
     .head_valid(head_valid),
-    .free(free)
+    .free(free),
+    .out_valid(out_valid),
+    .spare_valid(spare_valid),
+    .read_pending(read_pending)
 );

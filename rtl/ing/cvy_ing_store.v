@@ -131,7 +131,7 @@ module cvy_ing_store (
   output reg [STAMP_W-1:0] end_stamp;
 
   // current record and chain
-  reg [PHASE_W-1:0] phase;
+  reg [NUM_PHASE:0] phase_from;
   reg key_done;
   reg end_block;
   reg [CELL_IDX_W-1:0] head_cell;
@@ -162,13 +162,17 @@ module cvy_ing_store (
   wire close_ok;
   wire drop_case;
   reg [NUM_PHASE:0] need;
+  wire [NUM_PHASE:0] open_need;
+  reg [NUM_PHASE:0] below;
+  wire [NUM_PHASE:0] first;
+  reg [NUM_PHASE:0] above_first;
   reg [PHASE_W-1:0] current;
-  reg later;
+  wire later;
   reg done;
   reg end_merge;
   integer p;
 
-  assign spec_pending = rec_spec_abort && (phase == PH_SPEC);
+  assign spec_pending = rec_spec_abort && phase_from[PH_SPEC];
   assign key_now = head_valid && rec_key_valid && !key_done && !spec_pending && !end_block;
   assign key_wait = head_valid && rec_key_valid && !key_done && !spec_pending && end_block;
   assign dead_now = dead || (key_now && !room);
@@ -188,25 +192,34 @@ module cvy_ing_store (
   assign drop_case = !(keyed_now && entry_now);
 
   always @(*) begin
-    need[PH_SPEC] = rec_spec_abort;
-    need[PH_CUR] = rec_cell_valid && !dead_now && !cur_ok;
-    need[PH_NEXT] = rec_cell_valid && !dead_now && !rec_cell_last && !next_ok;
+    need[PH_SPEC]  = rec_spec_abort;
+    need[PH_CUR]   = rec_cell_valid && !dead_now && !cur_ok;
+    need[PH_NEXT]  = rec_cell_valid && !dead_now && !rec_cell_last && !next_ok;
     need[PH_WRITE] = rec_cell_valid && !dead_now;
-    need[PH_TAIL] = rec_tail_valid && !dead_now;
-    need[PH_HEAD] = rec_close_valid && close_ok && !head_ok;
+    need[PH_TAIL]  = rec_tail_valid && !dead_now;
+    need[PH_HEAD]  = rec_close_valid && close_ok && !head_ok;
     need[PH_CLOSE] = rec_close_valid;
-    need[PH_END] = rec_end_valid;
-    need[PH_DONE] = 1'b0;
-    current = PH_DONE;
-    for (p = NUM_PHASE - 1; p >= 0; p = p - 1) begin
-      if (need[p] && (p >= phase)) begin
-        current = p[PHASE_W-1:0];
-      end
+    need[PH_END]   = rec_end_valid;
+    need[PH_DONE]  = 1'b0;
+  end
+
+  // The phase is kept as the set of phases still ahead, so the current
+  // phase is the first needed one of that set, and any other is later.
+  assign open_need = need & phase_from;
+  assign first = open_need & ~below;
+  assign later = |(open_need & ~first);
+
+  always @(*) begin
+    below[0] = 1'b0;
+    above_first[0] = 1'b0;
+    for (p = 1; p <= NUM_PHASE; p = p + 1) begin
+      below[p] = below[p-1] || open_need[p-1];
+      above_first[p] = above_first[p-1] || first[p-1];
     end
-    later = 1'b0;
+    current = PH_DONE;
     for (p = 0; p < NUM_PHASE; p = p + 1) begin
-      if (need[p] && (p > current)) begin
-        later = 1'b1;
+      if (first[p]) begin
+        current = p[PHASE_W-1:0];
       end
     end
   end
@@ -305,7 +318,7 @@ module cvy_ing_store (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      phase <= PH_SPEC;
+      phase_from <= {(NUM_PHASE + 1) {1'b1}};
       key_done <= 1'b0;
       end_block <= 1'b0;
       head_cell <= {CELL_IDX_W{1'b0}};
@@ -337,14 +350,14 @@ module cvy_ing_store (
 
       // record progress
       if (head_pop) begin
-        phase <= PH_SPEC;
-        key_done <= 1'b0;
+        phase_from <= {(NUM_PHASE + 1) {1'b1}};
+        key_done   <= 1'b0;
       end else begin
         if (key_now) begin
           key_done <= 1'b1;
         end
         if (done) begin
-          phase <= current + 1'b1;
+          phase_from <= above_first;
         end
       end
 
@@ -389,19 +402,18 @@ module cvy_ing_store (
         cur_ok <= 1'b0;
       end
 
-      // close
-      if (done && current == PH_CLOSE) begin
+      // close. The message fields follow the record while the close waits,
+      // so only pdu_valid hangs on its grant.
+      if (done && current == PH_CLOSE && (close_ok || !drop_case)) begin
+        pdu_valid <= 1'b1;
+      end
+      if (current == PH_CLOSE) begin
+        pdu_handle_valid <= close_ok;
+        pdu_handle <= close_ok ? head_cell : {CELL_IDX_W{1'b0}};
+        pdu_len <= rec_close_len;
         if (close_ok) begin
-          pdu_valid <= 1'b1;
-          pdu_handle_valid <= 1'b1;
-          pdu_handle <= head_cell;
-          pdu_len <= rec_close_len;
           pdu_reason <= RSN_NONE;
-        end else if (!drop_case) begin
-          pdu_valid <= 1'b1;
-          pdu_handle_valid <= 1'b0;
-          pdu_handle <= {CELL_IDX_W{1'b0}};
-          pdu_len <= rec_close_len;
+        end else begin
           pdu_reason <= (rec_close_reason != RSN_NONE) ? rec_close_reason : RSN_BUF_FULL;
         end
       end
@@ -415,15 +427,17 @@ module cvy_ing_store (
         entry <= 1'b0;
       end
 
-      // end of frame
+      // end of frame, its fields taken from every end record on offer
       if (end_now) begin
         frame_entry <= 1'b0;
         if (frame_entry_now) begin
-          end_valid  <= 1'b1;
-          end_reason <= rec_end_reason;
-          end_stamp  <= rec_end_stamp;
-          end_block  <= 1'b1;
+          end_valid <= 1'b1;
+          end_block <= 1'b1;
         end
+      end
+      if (rec_end_valid) begin
+        end_reason <= rec_end_reason;
+        end_stamp  <= rec_end_stamp;
       end
     end
   end

@@ -14,6 +14,7 @@ module cvy_ing_tun (
     key_s4,
     tun_start_s4,
     tun_p0_s4,
+    tun_hdr_s4,
     tun_udp_s4,
     beat_valid_s6,
     beat_data_s6,
@@ -57,6 +58,7 @@ module cvy_ing_tun (
   localparam [1:0] PH_COUNT = 2'd0;
   localparam [1:0] PH_HDR = 2'd1;
   localparam [1:0] PH_DONE = 2'd2;
+  localparam HDR_FIRST = 2 * KEEP_W + 1 - TUN_PDU_HDR;
 
   input wire clk;
   input wire rst_n;
@@ -73,6 +75,7 @@ module cvy_ing_tun (
   input wire [KEY_W-1:0] key_s4;
   input wire tun_start_s4;
   input wire [POS_W-1:0] tun_p0_s4;
+  input wire [POS_W-1:0] tun_hdr_s4;
   input wire tun_udp_s4;
   output reg beat_valid_s6;
   output reg [BEAT_W-1:0] beat_data_s6;
@@ -110,39 +113,6 @@ module cvy_ing_tun (
     end
   endfunction
 
-  function [7:0] window_byte;
-    input [WIN_W-1:0] span;
-    input [4:0] lane;
-    begin
-      window_byte = span[{lane, 3'b000}+:8];
-    end
-  endfunction
-
-  function window_bit;
-    input [WIN_W-1:0] span;
-    input [4:0] lane;
-    input [2:0] bit_index;
-    begin
-      window_bit = span[{lane, bit_index}];
-    end
-  endfunction
-
-  function [4:0] window_field;
-    input [WIN_W-1:0] span;
-    input [4:0] lane;
-    begin
-      window_field = span[{lane, 3'b000}+:5];
-    end
-  endfunction
-
-  function [2:0] window_flags;
-    input [WIN_W-1:0] span;
-    input [4:0] lane;
-    begin
-      window_flags = span[{lane, 3'b000}+:3];
-    end
-  endfunction
-
   function length_ok;
     input [7:0] length;
     input fdf;
@@ -159,8 +129,12 @@ module cvy_ing_tun (
   reg t_active;
   reg t_udp;
   reg [POS_W-1:0] t_p0;
+  reg [POS_W-1:0] t_p0_hdr;
   reg [1:0] t_phase;
-  reg [POS_W-1:0] t_hdr_last;
+  reg [POS_W-1:0] t_hdr_base;
+  reg [POS_W-1:0] t_hdr_sum;
+  reg t_hdr_new;
+  wire [POS_W-1:0] t_hdr_last;
   reg [LEFT_W-1:0] t_left;
   reg t_fail;
   reg t_tried;
@@ -171,28 +145,28 @@ module cvy_ing_tun (
   reg t_data;
   reg [BEAT_W-1:0] win1;
   reg [BEAT_W-1:0] win2;
+  reg [BEAT_W-1:0] win3;
 
   wire first_beat;
   wire active;
   wire udp;
   wire [POS_W-1:0] p0;
+  wire [POS_W-1:0] p0_hdr;
   wire [1:0] phase;
+  wire [3:0] lanes;
   wire count_hit;
   wire [7:0] count_byte;
   wire count_ok;
   wire hdr_hit;
   wire [WIN_W-1:0] window;
-  wire [4:0] hdr_start;
-  wire [7:0] hdr_bus;
-  wire [5:0] hdr_ident_hi;
-  wire [23:0] hdr_ident_lo;
-  wire [2:0] hdr_flags;
+  wire [2:0] hdr_lane;
   wire [7:0] hdr_len;
-  wire [31:0] hdr_stamp;
+  reg [KEEP_W-1:0] lane_ok;
   wire hdr_ok;
-  wire [CAN_ID_W-1:0] hdr_id;
+  integer end_lane;
   reg [1:0] phase_n;
-  reg [POS_W-1:0] hdr_last_n;
+  wire [POS_W-1:0] hdr_sum;
+  reg [POS_W-1:0] hdr_base_n;
   reg [LEFT_W-1:0] left_n;
   reg fail_n;
   reg tried_n;
@@ -203,6 +177,14 @@ module cvy_ing_tun (
   reg data_n;
   reg pdu_accept;
   reg pdu_zero;
+  wire [POS_W-1:0] hdr_next;
+  wire [3:0] hdr_room;
+  wire hdr_ends_here;
+  wire hdr_past_end;
+  wire t_ends_here;
+  wire t_past_end;
+  reg ends_here;
+  reg past_end;
   wire trunc;
   wire frame_fail;
 
@@ -210,42 +192,58 @@ module cvy_ing_tun (
   assign active = (t_active && !first_beat) || tun_start_s4;
   assign udp = tun_start_s4 ? tun_udp_s4 : t_udp;
   assign p0 = tun_start_s4 ? tun_p0_s4 : t_p0;
+  assign p0_hdr = tun_start_s4 ? tun_hdr_s4 : t_p0_hdr;
   assign phase = first_beat ? PH_COUNT : t_phase;
 
-  // a field past the end of the last beat is never read
+  // A field past the end of the last beat is never read. A field in this
+  // beat lies before the frame end when its lane is below the bytes of the
+  // beat, which the frame length gives without a wide compare.
+  assign lanes = frame_len_s4[3:0] - {beat_index_s4[0], 3'b000};
   assign count_hit = active && (phase == PH_COUNT) && (beat_index_s4 == {1'b0, p0[POS_W-1:3]}) &&
-      (!beat_last_s4 || ({2'b00, p0} < frame_len_s4));
+      (!beat_last_s4 || ({1'b0, p0[2:0]} < lanes));
   assign count_byte = byte_of(beat_data_s4, p0[2:0]);
   assign count_ok = (count_byte != 8'd0) && (count_byte <= TUN_MAX_PDUS);
 
   // the last header byte sits in this beat, its first up to two beats back
+  // The end of the next header is kept as its two candidates and a flag, so
+  // the sum is registered straight from its adder and the header decision
+  // selects between registers only in the next beat. The length and the
+  // next sum read each candidate before the flag selects.
+  assign t_hdr_last = t_hdr_new ? t_hdr_sum : t_hdr_base;
+
   assign hdr_hit = active && (phase == PH_HDR) && (beat_index_s4 == {1'b0, t_hdr_last[POS_W-1:3]}) &&
-      (beat_index_s4 <= LAST_PARSED_BEAT) && (!beat_last_s4 || ({2'b00, t_hdr_last} < frame_len_s4));
+      (beat_index_s4 <= LAST_PARSED_BEAT) && (!beat_last_s4 || ({1'b0, t_hdr_last[2:0]} < lanes));
   assign window = {{BEAT_W{1'b0}}, beat_data_s4, win1, win2};
-  assign hdr_start = 5'd17 + {2'b00, t_hdr_last[2:0]} - TUN_PDU_HDR[4:0];
-  assign hdr_bus = window_byte(window, hdr_start);
-  assign hdr_ident_hi = {
-    window_bit(window, hdr_start + 5'd1, 3'd7), window_field(window, hdr_start + 5'd1)
-  };
-  assign hdr_ident_lo = {
-    window_byte(window, hdr_start + 5'd2),
-    window_byte(window, hdr_start + 5'd3),
-    window_byte(window, hdr_start + 5'd4)
-  };
-  assign hdr_flags = window_flags(window, hdr_start + 5'd5);
-  assign hdr_len = window_byte(window, hdr_start + 5'd6);
-  assign hdr_stamp = {
-    window_byte(window, hdr_start + 5'd7),
-    window_byte(window, hdr_start + 5'd8),
-    window_byte(window, hdr_start + 5'd9),
-    window_byte(window, hdr_start + 5'd10)
-  };
-  assign hdr_ok = (hdr_bus <= 8'd15) && length_ok(hdr_len, hdr_flags[0]) && (!udp || csum_ok);
-  assign hdr_id = hdr_ident_hi[5] ? {hdr_ident_hi[4:0], hdr_ident_lo} : {18'd0, hdr_ident_lo[10:0]};
+  assign hdr_lane = t_hdr_last[2:0];
+  assign hdr_len = t_hdr_new ? window[({2'b00, t_hdr_sum[2:0]}+HDR_FIRST+6)*8+:8] :
+      window[({2'b00, t_hdr_base[2:0]}+HDR_FIRST+6)*8+:8];
+  assign hdr_ok = lane_ok[hdr_lane] && (!udp || csum_ok);
+
+  // the bus and length checks for every lane the header can end in, so the
+  // lane only selects a result
+  always @(*) begin
+    for (end_lane = 0; end_lane < KEEP_W; end_lane = end_lane + 1) begin
+      lane_ok[end_lane] = (window[(end_lane+HDR_FIRST)*8+:8] <= 8'd15) &&
+          length_ok(window[(end_lane+HDR_FIRST+6)*8+:8], window[(end_lane+HDR_FIRST+5)*8]);
+    end
+  end
+
+  // Where a new PDU ends, found without its end position. The header ends
+  // in this beat, so the PDU does too when it fits in the lanes left, and on
+  // the last beat it runs past the frame when its length reaches the bytes
+  // left after the header.
+  assign hdr_next = t_hdr_new ? (t_hdr_sum + TUN_PDU_HDR[POS_W-1:0]) :
+      (t_hdr_base + TUN_PDU_HDR[POS_W-1:0]);
+  assign hdr_sum = hdr_next + {3'd0, hdr_len};
+  assign hdr_room = lanes - {1'b0, hdr_lane};
+  assign hdr_ends_here = (hdr_len[7:3] == 5'd0) && (hdr_len[2:0] <= ~hdr_lane);
+  assign hdr_past_end = (hdr_len[7:4] != 4'd0) || (hdr_len[3:0] >= hdr_room);
+  assign t_ends_here = (beat_index_s4 == {1'b0, t_last[POS_W-1:3]});
+  assign t_past_end = ({2'b00, t_last} >= frame_len_s4);
 
   always @(*) begin
     phase_n = phase;
-    hdr_last_n = t_hdr_last;
+    hdr_base_n = t_hdr_last;
     left_n = t_left;
     fail_n = t_fail && !first_beat;
     tried_n = t_tried && !first_beat;
@@ -259,7 +257,7 @@ module cvy_ing_tun (
     if (count_hit) begin
       if (count_ok) begin
         phase_n = PH_HDR;
-        hdr_last_n = p0 + TUN_PDU_HDR[POS_W-1:0];
+        hdr_base_n = p0_hdr;
         left_n = count_byte[LEFT_W-1:0];
       end else begin
         phase_n = PH_DONE;
@@ -275,7 +273,6 @@ module cvy_ing_tun (
         len_n = hdr_len[PLEN_W-1:0];
         data_n = (hdr_len != 8'd0);
         open_n = (hdr_len != 8'd0);
-        hdr_last_n = t_hdr_last + {3'd0, hdr_len} + TUN_PDU_HDR[POS_W-1:0];
         left_n = t_left - 1'b1;
         if (t_left == {{(LEFT_W - 1) {1'b0}}, 1'b1}) begin
           phase_n = PH_DONE;
@@ -285,13 +282,15 @@ module cvy_ing_tun (
         fail_n  = 1'b1;
       end
     end
-    if (open_n && (beat_index_s4 == {1'b0, last_n[POS_W-1:3]})) begin
+    ends_here = pdu_accept ? hdr_ends_here : t_ends_here;
+    past_end  = pdu_accept ? hdr_past_end : t_past_end;
+    if (open_n && ends_here) begin
       open_n = 1'b0;
     end
   end
 
   // a PDU or header still missing at the last beat fails the format
-  assign trunc = beat_last_s4 && data_n && ({2'b00, last_n} >= frame_len_s4);
+  assign trunc = beat_last_s4 && data_n && past_end;
   assign frame_fail = fail_n || trunc || (active && beat_last_s4 && (phase_n != PH_DONE)) ||
       (beat_last_s4 && open_n);
 
@@ -305,27 +304,28 @@ module cvy_ing_tun (
   reg key_valid_s5;
   reg [KEY_W-1:0] key_s5;
   reg tun_start_s5;
-  reg tun_active_s5;
+  wire tun_active_s5;
   reg tun_fail_s5;
-  reg tun_tried_s5;
+  wire tun_tried_s5;
   reg pdu_key_valid_s5;
-  reg [KEY_W-1:0] pdu_key_s5;
-  reg [2:0] pdu_flags_s5;
-  reg [31:0] pdu_stamp_s5;
+  reg [2:0] hdr_lane_s5;
   reg pdu_zero_s5;
   reg pdu_trunc_s5;
-  reg pdu_data_s5;
-  reg [POS_W-1:0] pdu_first_s5;
-  reg [POS_W-1:0] pdu_last_s5;
-  reg [PLEN_W-1:0] pdu_len_s5;
+  wire pdu_data_s5;
+  wire [POS_W-1:0] pdu_first_s5;
+  wire [POS_W-1:0] pdu_last_s5;
+  wire [PLEN_W-1:0] pdu_len_s5;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       t_active <= 1'b0;
       t_udp <= 1'b0;
       t_p0 <= {POS_W{1'b0}};
+      t_p0_hdr <= {POS_W{1'b0}};
       t_phase <= PH_COUNT;
-      t_hdr_last <= {POS_W{1'b0}};
+      t_hdr_base <= {POS_W{1'b0}};
+      t_hdr_sum <= {POS_W{1'b0}};
+      t_hdr_new <= 1'b0;
       t_left <= {LEFT_W{1'b0}};
       t_fail <= 1'b0;
       t_tried <= 1'b0;
@@ -345,8 +345,11 @@ module cvy_ing_tun (
         t_active <= active;
         t_udp <= udp;
         t_p0 <= p0;
+        t_p0_hdr <= p0_hdr;
         t_phase <= phase_n;
-        t_hdr_last <= hdr_last_n;
+        t_hdr_base <= hdr_base_n;
+        t_hdr_sum <= hdr_sum;
+        t_hdr_new <= pdu_accept;
         t_left <= left_n;
         t_fail <= fail_n;
         t_tried <= tried_n;
@@ -369,6 +372,7 @@ module cvy_ing_tun (
     if (beat_valid_s4) begin
       win1 <= beat_data_s4;
       win2 <= win1;
+      win3 <= win2;
       beat_data_s5 <= beat_data_s4;
       beat_last_s5 <= beat_last_s4;
       beat_user_s5 <= beat_user_s4;
@@ -376,18 +380,45 @@ module cvy_ing_tun (
       beat_stamp_s5 <= beat_stamp_s4;
       frame_len_s5 <= frame_len_s4;
       key_s5 <= key_s4;
-      tun_active_s5 <= active;
       tun_fail_s5 <= active && frame_fail;
-      tun_tried_s5 <= tried_n;
-      pdu_key_s5 <= {KEY_TYPE_CAN, source, hdr_bus[BUS_W-1:0], hdr_ident_hi[5], hdr_id};
-      pdu_flags_s5 <= {hdr_flags[2], hdr_flags[1], hdr_flags[0]};
-      pdu_stamp_s5 <= hdr_stamp;
-      pdu_data_s5 <= data_n;
-      pdu_first_s5 <= first_n;
-      pdu_last_s5 <= last_n;
-      pdu_len_s5 <= len_n;
+      hdr_lane_s5 <= hdr_lane;
     end
   end
+
+  // The stage 4 state registers hold the values of this beat through stage
+  // 5. Reading them here, rather than copies, keeps the load on the header
+  // decision of stage 4 low.
+  assign tun_active_s5 = t_active;
+  assign tun_tried_s5 = t_tried;
+  assign pdu_data_s5 = t_data;
+  assign pdu_first_s5 = t_first;
+  assign pdu_last_s5 = t_last;
+  assign pdu_len_s5 = t_len;
+
+  // stage 5: the header fields that only the PDU key and stamp carry, read
+  // from the same window, which has shifted by one beat
+  wire [WIN_W-1:0] window_s5;
+  wire [TUN_PDU_HDR*8-1:0] hdr_bytes_s5;
+  wire [7:0] hdr_bus_s5;
+  wire [5:0] hdr_ident_hi_s5;
+  wire [23:0] hdr_ident_lo_s5;
+  wire [2:0] hdr_flags_s5;
+  wire [31:0] hdr_stamp_s5;
+  wire [CAN_ID_W-1:0] hdr_id_s5;
+  wire unused_hdr_bits;
+
+  assign window_s5 = {{BEAT_W{1'b0}}, win1, win2, win3};
+  assign hdr_bytes_s5 = window_s5[({2'b00, hdr_lane_s5}+HDR_FIRST)*8+:TUN_PDU_HDR*8];
+  assign hdr_bus_s5 = hdr_bytes_s5[0+:8];
+  assign hdr_ident_hi_s5 = {hdr_bytes_s5[15], hdr_bytes_s5[8+:5]};
+  assign hdr_ident_lo_s5 = {hdr_bytes_s5[16+:8], hdr_bytes_s5[24+:8], hdr_bytes_s5[32+:8]};
+  assign hdr_flags_s5 = hdr_bytes_s5[40+:3];
+  assign hdr_stamp_s5 = {
+    hdr_bytes_s5[56+:8], hdr_bytes_s5[64+:8], hdr_bytes_s5[72+:8], hdr_bytes_s5[80+:8]
+  };
+  assign hdr_id_s5 = hdr_ident_hi_s5[5] ? {hdr_ident_hi_s5[4:0], hdr_ident_lo_s5} :
+      {18'd0, hdr_ident_lo_s5[10:0]};
+  assign unused_hdr_bits = ^{hdr_bytes_s5[43+:13], hdr_bytes_s5[13+:2], hdr_bus_s5[7:BUS_W]};
 
   // stage 5: which bytes of this beat are PDU data, rotated to their cell lane
   wire [7:0] first_beat_index;
@@ -463,9 +494,9 @@ module cvy_ing_tun (
       tun_active_s6 <= tun_active_s5;
       tun_fail_s6 <= tun_fail_s5;
       tun_tried_s6 <= tun_tried_s5;
-      pdu_key_s6 <= pdu_key_s5;
-      pdu_flags_s6 <= pdu_flags_s5;
-      pdu_stamp_s6 <= pdu_stamp_s5;
+      pdu_key_s6 <= {KEY_TYPE_CAN, source, hdr_bus_s5[BUS_W-1:0], hdr_ident_hi_s5[5], hdr_id_s5};
+      pdu_flags_s6 <= hdr_flags_s5;
+      pdu_stamp_s6 <= hdr_stamp_s5;
       pdu_len_s6 <= pdu_len_s5;
       pdu_data_s6 <= rotated;
       pdu_enable_s6 <= rotated_enable;
