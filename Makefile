@@ -315,6 +315,11 @@ COVERAGE_RESET_VALUES ?= 0
 # with few jobs each, and the top, the longest build, starts first with all.
 COVERAGE_BUILD_JOBS ?= 2
 TOP_BUILD_JOBS ?= $(JOBS)
+# The model code is compiled unoptimized: -Os took the top build from 3 to
+# 25 minutes, and the tests, paced by cocotb, ran no faster for it.
+COVERAGE_VERILATOR_FLAGS := -MAKEFLAGS OPT_FAST=-O0
+coverage_settings = VERILATOR_RESET_VALUES=$(COVERAGE_RESET_VALUES) \
+	VERILATOR_SIM_FLAGS='$(VERILATOR_SIM_FLAGS) $(COVERAGE_VERILATOR_FLAGS)'
 
 COVERAGE_UNITS = $(foreach unit,$(TEST_UNITS),$(if $(filter pytest,$(call unit_kind,$(unit))),,$(unit)))
 COVERAGE_RUNS = $(addprefix $(BUILD)/unit-verilator/,$(COVERAGE_UNITS)) \
@@ -344,7 +349,8 @@ run-top-verilator-%: build-top-verilator
 
 .PHONY: top-verilator
 top-verilator:
-	@$(if $(TOP_TESTS),$(MAKE) --no-print-directory -k -j $(JOBS) -O $(addprefix run-top-verilator-,$(TOP_TESTS)) || true,echo "no top-level tests in dv/top")
+	@$(if $(TOP_TESTS),$(MAKE) --no-print-directory -k -j $(JOBS) -O $(coverage_settings) \
+	  $(addprefix run-top-verilator-,$(TOP_TESTS)) || true,echo "no top-level tests in dv/top")
 	@$(RESULTS) --total --error-pattern '$(VERILATOR_ERROR_PATTERN)' \
 	  $(if $(TOP_TESTS),$(addprefix $(top_verilator)/,$(TOP_TESTS)),$(top_verilator)/no-tests-in-dv-top)
 
@@ -352,7 +358,7 @@ top-verilator:
 coverage: venv-ready
 	@start=$$(date +%s); \
 	$(MAKE) --no-print-directory -k -j $(JOBS) -O JOBS=$(COVERAGE_BUILD_JOBS) TOP_BUILD_JOBS=$(JOBS) \
-	  VERILATOR_RESET_VALUES=$(COVERAGE_RESET_VALUES) \
+	  $(coverage_settings) \
 	  $(addprefix run-top-verilator-,$(TOP_TESTS)) $(addprefix run-unit-verilator-,$(COVERAGE_UNITS)) || true; \
 	echo "coverage runs: $$(( $$(date +%s) - start )) s"
 	@status=0; \
@@ -360,3 +366,34 @@ coverage: venv-ready
 	$(VENV_PYTHON) scripts/coverage.py --minimum $(COVERAGE_MIN) --exclusions $(COVERAGE_EXCLUSIONS) \
 	  --output $(BUILD)/coverage $(COVERAGE_RUNS) || status=1; \
 	exit $$status
+
+# formal proofs: each SymbiYosys task runs in its own folder under
+# build/formal, and any status but a pass fails the target
+
+FORMAL_RUNS := sta_state sta_commit.order sta_commit.wrap sta_commit.full sta_commit.watch \
+	rel_release.safety rel_release.lost
+FORMAL_TIMEOUT ?= 600
+
+formal_file = $(firstword $(subst ., ,$(1)))
+formal_task = $(word 2,$(subst ., ,$(1)))
+formal_dir = $(BUILD)/formal/$(subst .,_,$(1))
+
+.PHONY: formal
+formal:
+	@mkdir -p $(BUILD)/formal
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j $(JOBS) -O $(addprefix run-formal-,$(FORMAL_RUNS)) || true; \
+	echo "formal runs: $$(( $$(date +%s) - start )) s"
+	@status=0; for run in $(FORMAL_RUNS); do \
+	  dir=$(BUILD)/formal/$$(echo $$run | tr . _); \
+	  result=$$(cut -d ' ' -f 1 $$dir/status 2> /dev/null || echo MISSING); \
+	  echo "formal $$run: $$result"; \
+	  [ "$$result" = PASS ] || status=1; \
+	done; exit $$status
+
+run-formal-%:
+	@$(call require,formal/$(call formal_file,$*).sby rtl/include rtl/lib/lib.f)
+	@rm -rf $(call formal_dir,$*)
+	@echo "formal $*: started"
+	@timeout $(FORMAL_TIMEOUT) sby -f -d $(call formal_dir,$*) formal/$(call formal_file,$*).sby \
+	  $(call formal_task,$*) > $(call formal_dir,$*).log 2>&1 || true
