@@ -211,7 +211,8 @@ result per unit and in total. The runs are the same testbenches as those of
    * - every unit testbench, as ``make unit-verilator``
      - the harness or ``cvy_<unit>``
      - ``build/unit-verilator/<name>/``
-   * - every ``dv/top/test_*.py``, also alone with ``make top-verilator``
+   * - every ``dv/top/test_*.py``, also alone and with the same settings
+       by ``make top-verilator``
      - ``tb_top``, built once for all tests
      - ``build/top-verilator/<module>/``
    * - merge and report
@@ -234,27 +235,34 @@ Verilator's ``--coverage-line`` places two kinds of points:
    * - kind
      - one point for
    * - line
-     - the body of every ``always`` and ``initial`` block, each arm of an
-       ``if`` that has an ``else`` (an ``else if`` arm included), and every
-       ``case`` item, ``default`` included
+     - the body of every ``always`` and ``initial`` block, function and
+       task, every ``case`` item (``default`` included), and the arms of an
+       ``if`` ... ``else if`` chain: each arm followed by ``else if``, and
+       the last ``if`` and its ``else`` when the chain ends in an ``else``
    * - branch
-     - each of the two outcomes of an ``if`` without an ``else``, the
-       missing ``else`` included, and each of the two outcomes of every
-       ``?:``, in procedural code and in continuous assignments
+     - each of the two outcomes of every other ``if``, where the outcome
+       without an ``else`` is a point of its own, and each of the two
+       outcomes of every ``?:``, in procedural code and in continuous
+       assignments
 
-Every arm of every decision is therefore counted once, under one of the two
-figures. A continuous assignment without ``?:`` carries no point, and
-expression, toggle and state machine coverage are not collected.
+Every arm of every ``if`` and every written ``case`` item is therefore a
+point of one of the two kinds. A ``case`` without ``default`` has no point
+for a value that matches no item, a continuous assignment without ``?:``
+has none at all, and expression, toggle and state machine coverage are not
+collected.
 
 Only the files ``rtl/**/*.v`` are counted. Checkers, harnesses and models
-are compiled into the runs but left out of the figures. A point is one
-place in the source (file, line, column and kind), and it is covered when
-any instance of its module reached it in any run, whatever the instance's
-parameters.
+are compiled into the runs but left out of the figures. A point is one place
+in the source (file, line, column, kind and arm), and it is covered when any
+instance of its module reached it in any run, whatever the instance's
+parameters. The runs build the RAM wrappers without ``CVY_MACROS``, so their
+macro branch carries no point. The RAM wrapper testbench compares it with
+the array branch on the simulator.
 
 ``make coverage`` fails when any of these holds:
 
-- a run failed or left no ``coverage.dat``,
+- a run failed or left no ``coverage.dat`` (a listed known failure is
+  reported and counted, as in ``make test``, but does not fail the target),
 - a file under ``rtl/`` was compiled in no run,
 - line or branch coverage of the total is under 90 % (``COVERAGE_MIN``),
 - an exclusion entry no longer matches its source line, names a line without
@@ -289,13 +297,233 @@ Each entry is one line::
 
    rtl/lkp/cvy_lkp.v:254 | default: begin | reason
 
-The text in the middle must still be found on that source line, so an entry
-that an edit has moved fails the run instead of excluding another line.
-Every coverage point on the line is excluded. A ``verilator coverage_off``
-pragma removes the points of the code that follows it from the build, and
-is listed in the same file by the line of the pragma, with its reason.
+The text in the middle must still be found on that source line, which
+catches an entry left behind by an edit unless its new line happens to read
+the same. Every coverage point on the line is excluded, or only the arm
+named after the line number (``:else``, for the missing ``else`` of an
+``if`` whose other arm is reached). Verilator names the arms ``block``,
+``case``, ``if``, ``elsif``, ``else``, ``cond_then`` and ``cond_else``. A
+``verilator coverage_off`` pragma removes the points of the code that
+follows it from the build, and is listed in the same file by the line of the
+pragma, with its reason.
 
-Each Verilator build runs its own make outside the job server, and splits
-its C++ code into as many files as it has jobs. The top build is the
-longest and starts first with ``JOBS`` compile jobs, while the unit builds
-get ``COVERAGE_BUILD_JOBS`` (2) each and run side by side.
+Run time
+~~~~~~~~
+
+A full run takes about a quarter of an hour on eight cores, of which the
+top build takes four minutes and the longest top-level tests seven. Each
+Verilator build runs its own make outside the job server and splits its C++
+code into as many files as it has jobs, so the top build starts first with
+``JOBS`` compile jobs while the unit builds get ``COVERAGE_BUILD_JOBS`` (2)
+each and run side by side. The model code is compiled without optimization
+(``OPT_FAST=-O0``). With ``-Os`` the top build took eight times as long, and
+the tests, which are paced by cocotb, ran no faster.
+
+Formal
+------
+
+Three properties of the order and state unit and the release unit are
+checked formally with SymbiYosys, which reads the RTL through the slang
+front end of Yosys. Each proof has a harness in ``formal/`` that instantiates the unit
+at its real sizes, drives its inputs within the unit's contract and holds
+the properties. The harness reads the unit's own file list, so a file added
+to the unit is picked up. A property is written twice in the harness: as an
+immediate assertion for the proof (with ``FORMAL`` defined) and as a
+concurrent assertion for simulation.
+
+``make formal`` runs every task below in parallel, each in
+``build/formal/<task>/`` with its log in ``build/formal/<task>.log``, and
+closes with one line per task. The target fails unless every task ends in
+a pass. A failed assertion, an induction that does not close, a time-out
+(540 s in the task, ``FORMAL_TIMEOUT`` of 600 s around it) and a missing
+status each count as a failure. A failing task names the assertion in its
+log, and leaves the counterexample in ``engine_0/trace.vcd`` of its folder
+where the engine can write one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - unit
+     - properties
+     - method
+     - result
+   * - ``sta_state``
+     - ``cvy_sta_state``
+     - route state forwarding
+     - k-induction, 6 steps
+     - proved for every reachable state
+   * - ``sta_commit.order``
+     - ``cvy_sta``
+     - commit order, exactly once, no stuck head
+     - bounded, 36 cycles from reset
+     - bounded proof
+   * - ``sta_commit.wrap``
+     - ``cvy_sta``
+     - as ``order``
+     - bounded, 40 fixed cycles, then 20 free
+     - bounded proof
+   * - ``sta_commit.full``
+     - ``cvy_sta``
+     - as ``order``
+     - bounded, 36 fixed cycles, then 20 free
+     - bounded proof
+   * - ``sta_commit.watch``
+     - ``cvy_sta``
+     - an entry's reason and end stamp at its outcome
+     - bounded, 23 cycles from reset
+     - bounded proof
+   * - ``rel_release.safety``
+     - ``cvy_rel``
+     - once per destination, not before due, order within a source and class
+     - bounded, 16 cycles from reset
+     - bounded proof
+   * - ``rel_release.lost``
+     - ``cvy_rel``
+     - an entry due is released
+     - bounded, 17 cycles from reset
+     - bounded proof
+
+A bounded proof of N cycles shows that no trace of N cycles from reset,
+reset cycle included, violates a property. The induction shows it for
+traces of any length. The properties are checked on every cycle's values,
+so the last cycle counts too.
+
+Route state forwarding
+~~~~~~~~~~~~~~~~~~~~~~
+
+``cvy_sta_state_fv`` drives the route state pipeline directly, at its full
+4,184 words. After the sweep it may start one operation in every cycle: a
+commit with or without a rate update, an init command or a read command,
+with any field values. The state index of every operation is one of three
+distinct indices, each an arbitrary constant. The rate operands are formed
+from an arbitrary start time, cost and burst as the rate stage forms them,
+and an operation that updates the rate has a cost no larger than its burst,
+because the rate stage sends no update otherwise.
+
+A sequential model holds one word per index, zero after the sweep, and
+applies each operation in order as it reaches the modify stage. Its rate
+step is the rule of the interface specification written out with signed
+differences. The proof shows that the word every operation reads, from the
+RAM or forwarded, equals the model's word, and that the value, the
+generation check and the rate check returned to the commit pipeline equal
+the model's.
+
+The induction also proves the invariants it needs: the RAM word of each
+tracked index equals the model's word unless a write to it is in the write
+stage, the sweep has cleared every word below its index, and no operation
+runs during the sweep. Because the induction starts from any state that
+satisfies them, the length of the sweep does not bound the proof. The
+harness reads the unit's read value and RAM words by hierarchical names
+(``current_s6``, ``sweep_index``, ``u_state_ram``), and must follow a
+renaming of these.
+
+Commit order
+~~~~~~~~~~~~
+
+``cvy_sta_fv`` drives channels 0 and 4 within the ingress contract: a key
+only with room, a PDU message only for an entry that has its key, an end
+message only once every entry it closes has its PDU. Each PDU message
+carries a handle that names its channel and the entry's place in the
+channel's order. Every lookup is answered in order after a fixed latency of
+1 to 4 cycles, an arbitrary constant. State commands come one at a time
+and may take any commit slot. Every other field takes any value.
+
+The route state and the rate stage are cut from this proof: their outputs
+take any value in every cycle, and the route state's sweep counts as done
+at reset. The route state proof above covers the part that is cut.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - rule
+   * - in order
+     - the outcomes of a channel carry its handles in allocation order,
+       so no entry is skipped or repeated
+   * - allocated
+     - no outcome belongs to an entry without a key
+   * - complete
+     - no entry commits before its key, PDU, end and lookup result are in
+   * - not stuck
+     - a channel whose oldest entry is complete has its outcome within
+       16 cycles
+   * - one outcome
+     - every outcome writes the reference count of its entry's handle
+       (every entry here has one), and no count is written without an
+       outcome
+   * - reason and stamp
+     - for one arbitrary entry, an ingress reason other than ``RSN_NONE``
+       is its outcome reason, and an accepted outcome carries its end
+       stamp
+
+``order`` starts from reset with every input free and reaches about twenty
+commits per channel. ``wrap`` first sends 40 cycles of fixed messages on
+channel 4 at full rate, with the lookup answering, then leaves every input
+free; the first entry of channel 4 that reuses a queue index can commit
+in cycle 49. ``full`` does the same for 36 cycles with the lookup stalled,
+so that channel 4 holds as many entries as its room allows when the inputs
+are freed.
+
+Release
+~~~~~~~
+
+The calendar sizes are localparams of the release unit, so ``cvy_rel_fv``
+runs the unit at its full size and the proof is bounded. Outcomes arrive in
+any cycle after initialization. An end stamp is at most 32,767 ns old and
+no older than the last one of its source in the same epoch, or it carries
+the previous epoch. Time advances by 0 to 7 ns in a cycle. One time step
+may occur, which jumps to any time, and the epoch follows in the next
+cycle. Every class delay is an arbitrary constant from 500 to 20,000 ns.
+Times are compared modulo 2^18 ns as in the unit, which is exact here
+because no difference within the bound comes near 2^17 ns.
+
+The sources are 0, 6, 19 and 31 (no such port), the classes 0 and 7, and
+the destinations any non-empty set of egresses 0, 6 and 19. The other
+calendar fifos and egresses therefore stay at their reset state, which
+keeps the proof within its time limit. Two entries and one egress among
+those are watched, each an arbitrary choice.
+
+An entry is held when it is delayed, its source is a port and its stamp
+carries the epoch that the unit sees one cycle after its arrival.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - rule
+   * - once
+     - an entry reaches an egress only if the egress is one of its
+       destinations, and at most once
+   * - not early
+     - a held entry does not reach an egress before its due time (end
+       stamp plus class delay) unless a time step came after its arrival
+   * - in order
+     - of two held entries of one source and class, the later does not
+       reach a common egress before the earlier
+   * - not lost
+     - an entry that is due, or not held, reaches each destination within
+       12 cycles; checked without time steps and without stamps of the
+       previous epoch, because the bound does not close in time otherwise
+
+An entry that is already due reaches its egress about 12 cycles after it
+arrives at an idle unit, and the first outcome can arrive in cycle 2. The
+bounds therefore cover the first one or two releases after reset and no
+more.
+
+Not proved
+~~~~~~~~~~
+
+- The release timing of the interface specification (within one cycle of
+  the due time) needs a calendar filled hundreds of cycles ahead, and the
+  release at once of an entry that finds the calendar full needs 4,096
+  entries. Neither is within reach of a bounded proof at full size.
+- The release bounds reach the first releases after reset only, so a
+  fault that shows only once an egress queue or a calendar fifo has held
+  several entries can escape them.
+- The commit proofs do not reach a queue wrap of channels 0 to 3 (64
+  entries), nor commits that the route state or rate check decide, which
+  are cut. The key, action and length of an entry are not followed to its
+  outcome.
+- The concurrent assertions of the bound checkers are not part of any
+  proof; they run in simulation only.

@@ -1,0 +1,28 @@
+[tasks]
+order
+wrap
+full
+watch
+
+[options]
+mode bmc
+order: depth 36
+wrap: depth 60
+full: depth 56
+watch: depth 23
+timeout 540
+
+[engines]
+abc bmc3
+
+[script]
+order: read_slang -D FORMAL -D FV_ORDER -I rtl/include -f rtl/lib/lib.f -f rtl/sta/sta.f formal/cvy_sta_fv.sv --top cvy_sta_fv --blackboxed-module cvy_sta_state --blackboxed-module cvy_sta_rate
+wrap: read_slang -D FORMAL -D FV_ORDER -D FV_PUMP=40 -I rtl/include -f rtl/lib/lib.f -f rtl/sta/sta.f formal/cvy_sta_fv.sv --top cvy_sta_fv --blackboxed-module cvy_sta_state --blackboxed-module cvy_sta_rate
+full: read_slang -D FORMAL -D FV_ORDER -D FV_PUMP=36 -D FV_STALL -I rtl/include -f rtl/lib/lib.f -f rtl/sta/sta.f formal/cvy_sta_fv.sv --top cvy_sta_fv --blackboxed-module cvy_sta_state --blackboxed-module cvy_sta_rate
+watch: read_slang -D FORMAL -D FV_WATCH -I rtl/include -f rtl/lib/lib.f -f rtl/sta/sta.f formal/cvy_sta_fv.sv --top cvy_sta_fv --blackboxed-module cvy_sta_state --blackboxed-module cvy_sta_rate
+prep -top cvy_sta_fv
+cutpoint -blackbox
+
+[files]
+rtl
+formal/cvy_sta_fv.sv formal/cvy_sta_fv.sv
