@@ -225,6 +225,18 @@ route state, queues) raises its ``*_init_done`` when finished. ``cvy_csr``
 combines them into ``init_done`` and ``STATUS.INIT_DONE``. Until then the
 ingress holds every RX ready low, and table commands report busy.
 
+Security configuration
+~~~~~~~~~~~~~~~~~~~~~~
+
+``cvy_csr`` drives the 16 security profiles to ``cvy_sta`` as packed
+vectors, profile ``n`` in element ``n``: ``cfg_sec_mac_len`` (5 bits),
+``cfg_sec_fresh_len`` (3 bits), ``cfg_sec_fresh_bits`` (6 bits) and
+``cfg_sec_window`` (32 bits). The values are already limited to their
+ranges as the interface specification states, so ``cvy_sta`` uses them as
+they are. A profile write takes effect for requests sent after it. Key
+loads go from ``cvy_csr`` to ``cvy_mac`` on ``csr_key_*``, and
+``mac_key_done`` ends the command.
+
 MAC unit ports
 ~~~~~~~~~~~~~~
 
@@ -336,6 +348,40 @@ tag is compared over all 16 bytes under a mask, whatever the MAC length.
 A PDU shorter than its freshness and MAC bytes, or whose key index has
 never been loaded, is not read from the frame buffer and takes one
 calendar slot of its lane for its result.
+
+.. list-table:: Candidate to ``cvy_sta``, one per request, at most one per cycle
+   :header-rows: 1
+
+   * - signal
+     - width
+     - meaning
+   * - ``mac_cand_valid``
+     - 1
+     - candidate known, always accepted; sent in the cycle of the request's
+       result or earlier
+   * - ``mac_cand_chan``, ``mac_cand_tag``
+     - 3, 9
+     - as in the request
+   * - ``mac_cand_fresh``
+     - 64
+     - candidate ``V``
+   * - ``mac_cand_use``
+     - 1
+     - ``V`` may serve as a prediction: the PDU is long enough, its key is
+       loaded and ``V - ref`` does not exceed the window
+
+The candidate is known a few cycles after the PDU's cells have been read,
+long before its MAC. ``cvy_sta`` sends a secured PDU's request only when
+every older uncommitted secured PDU of the same state index in its channel
+has its candidate, and predicts the reference from the youngest of those
+whose ``mac_cand_use`` was set, or from the committed freshness when there
+is none. Same-route PDUs are therefore requested a few cycles apart, while
+their MACs run in parallel lanes.
+
+The frame buffer has one read port. ``cvy_buf_rdmux`` shares it between
+the egress (``egr_rd_*``) and the MAC unit (``mac_rd_*``), alternating when
+both wait, and returns each response to its requester. It does not change
+the buffer's ports or the order of the egress responses.
 
 .. list-table:: Frame buffer read port
    :header-rows: 1

@@ -504,20 +504,34 @@ commit, so a PDU dropped for any other reason does not consume its bucket.
 Freshness and MAC
 -----------------
 
-A secured PDU's data is the payload, then the truncated freshness (0 to 4
-bytes, the value in the low bits), then the truncated MAC (3 to 16 bytes),
-as the security profile gives. The MAC is AES-128-CMAC, under the action's
-key, over the 16-bit data ID, the payload and the 64-bit full freshness
-value, all big-endian. The received MAC is compared with the leading bytes
-of the tag in constant time.
+A CAN PDU, native or from a tunnel, is secured when its action names a
+security profile other than zero. An Ethernet frame is never verified, and
+the security profile of its action is ignored. Each of the 16 security
+profiles (registers ``SEC_CFG`` and ``SEC_WINDOW``) gives the truncated MAC
+length ``M`` in bytes (3 to 16), the truncated freshness length in bytes (0
+to 4), the number of freshness bits ``F`` sent in those bytes (0 to 32) and
+the acceptance window.
+
+A secured PDU's data is the payload, then the truncated freshness bytes,
+then the ``M`` MAC bytes. The freshness bytes hold a big-endian number whose
+low ``F`` bits are the received freshness bits, and their other bits are
+ignored. A secured PDU shorter than its freshness and MAC bytes is dropped as
+secured PDU too short, and one whose key (the action's ``KEY_IDX``) has
+never been loaded is dropped as invalid key.
+
+The MAC is AES-128-CMAC under the key over the message formed by the 16-bit
+data ID (the action's ``DATA_ID``), the payload and the 64-bit full
+freshness value, each most significant byte first. The received MAC is
+compared with the leading ``M`` bytes of the tag in constant time.
 
 The outcome is defined sequentially per route. Each PDU is reconstructed
 against the route's committed freshness ``L`` after every older PDU of the
 route has its outcome. The candidate ``V`` is the smallest value above ``L``
-whose low bits equal the received bits (``L + 1`` when no bits are sent).
-The PDU fails freshness when ``V - L`` exceeds the profile's window, and
-MAC when the tag over ``V`` differs. An accepted PDU sets the freshness to
-``V``. A rejected PDU changes no state.
+whose low ``F`` bits equal the received bits (``L + 1`` when ``F`` is zero),
+computed modulo 2^64. The PDU fails freshness when ``V - L`` exceeds the
+window, and MAC when the tag over ``V`` differs from the received MAC. An
+accepted PDU sets the route's freshness to ``V``. A rejected PDU changes no
+state.
 
 The hardware computes MACs ahead of commit against a predicted reference:
 the candidate of the youngest older uncommitted PDU of the same route, or
@@ -525,11 +539,39 @@ the committed value. A PDU whose candidate exceeds its predicted reference
 by more than the window is never used as a prediction for younger PDUs. It
 still goes through the commit check, because its prediction can be wrong:
 when an older PDU of the route is rejected, it is recomputed against the
-committed value and can pass. When a PDU fails its MAC, the younger uncommitted PDUs of its
-route that were predicted through it are predicted again from the
-committed value and recomputed at once, so one bad PDU costs a bounded
-number of block passes and does not slow the PDUs behind it one by one.
-The outcome always equals the sequential definition.
+committed value and can pass. When a PDU fails its MAC, the younger
+uncommitted PDUs of its route that were predicted through it are predicted
+again from the committed value and recomputed at once, so one bad PDU costs
+a bounded number of block passes and does not slow the PDUs behind it one
+by one. The outcome always equals the sequential definition.
+
+Checks at commit
+~~~~~~~~~~~~~~~~
+
+The checks of a PDU at commit are taken in this order, and the first that
+fails gives its drop reason:
+
+#. the ingress reason (RX error, tunnel format, length);
+#. no route;
+#. route replaced;
+#. secured PDU too short;
+#. invalid key;
+#. freshness;
+#. MAC;
+#. rate.
+
+Keys
+~~~~
+
+The 64 AES-128 keys are loaded through ``KEY_VALUE0`` to ``KEY_VALUE3``
+and ``KEY_CMD`` and can never be read back. A write to ``KEY_CMD`` loads
+the key held in ``KEY_VALUE`` into key ``INDEX`` and marks it loaded.
+``STATUS.KEY_BUSY`` is high until the key is stored, and then
+``IRQ_STATUS.KEY_DONE`` is set. A write to ``KEY_CMD`` while
+``STATUS.KEY_BUSY`` is high, or before ``STATUS.INIT_DONE``, gets
+``pslverr`` and is ignored. A PDU whose MAC computation starts after the
+load has finished uses the new key, and one that started earlier uses the
+old key throughout. Reset marks every key as not loaded.
 
 Fixed-delay release
 -------------------
@@ -597,9 +639,6 @@ drop of that destination, not a second outcome.
      - egress full
      - a destination queue was full (transmit drop)
 
-Until the MAC unit is built, a PDU whose action names a security profile
-other than zero is dropped as MAC.
-
 Registers
 ---------
 
@@ -631,7 +670,7 @@ read-write (RW) registers.
      - STATUS
      - RO
      - 0
-     - 0 INIT_DONE, 1 CMD_BUSY, 2 CMD_VALID, 3 ST_BUSY
+     - 0 INIT_DONE, 1 CMD_BUSY, 2 CMD_VALID, 3 ST_BUSY, 4 KEY_BUSY
    * - 0x000C
      - FREE_CELLS
      - RO
@@ -641,7 +680,7 @@ read-write (RW) registers.
      - IRQ_STATUS
      - W1C
      - 0
-     - 0 DROP_LOGGED, 1 LOG_OVERFLOW, 2 CMD_DONE, 3 TIME_STEP
+     - 0 DROP_LOGGED, 1 LOG_OVERFLOW, 2 CMD_DONE, 3 TIME_STEP, 4 KEY_DONE
    * - 0x0014
      - IRQ_ENABLE
      - RW
@@ -783,6 +822,28 @@ read-write (RW) registers.
      - RW
      - 0
      - burst in ns
+   * - 0x0500 + 0x10 n
+     - SEC_CFG
+     - RW
+     - 0
+     - 4:0 MAC_LEN, 10:8 FRESH_LEN, 21:16 FRESH_BITS of security profile
+       ``n`` (1 to 15)
+   * - 0x0504 + 0x10 n
+     - SEC_WINDOW
+     - RW
+     - 0
+     - acceptance window of security profile ``n``
+   * - 0x0600 to 0x060C
+     - KEY_VALUE0 to KEY_VALUE3
+     - WO
+     - 0
+     - key bits 31:0, 63:32, 95:64, 127:96; the first key byte is bits
+       127:120
+   * - 0x0610
+     - KEY_CMD
+     - WO
+     - 0
+     - 5:0 INDEX; a write loads the key
    * - 0x0400 + 4 r
      - DROP_CNT
      - RO
@@ -826,6 +887,13 @@ read-write (RW) registers.
 
 Addresses and MAC addresses in template registers are numbers whose most
 significant byte is sent first. Counters wrap at 2^32.
+
+Security profile 0 is the unsecured profile, and its ``SEC_CFG`` and
+``SEC_WINDOW`` read and write like the others but are never used. The
+hardware uses a ``MAC_LEN`` below 3 as 3 and above 16 as 16, a
+``FRESH_LEN`` above 4 as 4, and a ``FRESH_BITS`` above eight times the
+freshness length as eight times the freshness length. The registers read
+back as written.
 
 Table commands
 ~~~~~~~~~~~~~~

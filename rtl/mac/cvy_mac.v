@@ -46,17 +46,12 @@ module cvy_mac (
   localparam LANE_SPAN = 1 << LANE_W;
   localparam CHAN_SPAN = 1 << CHAN_W;
   localparam LANES_PER_CHAN = 4;
-  localparam NUM_KEY = 64;
   localparam BLK_IDX_W = 3;
   localparam OP_W = 2;
   localparam OP_IDLE = 2'd0;
   localparam OP_BLOCK = 2'd1;
   localparam OP_ERROR = 2'd2;
   localparam OP_LOAD = 2'd3;
-  localparam MAC_LEN_W = 5;
-  localparam FRESH_LEN_W = 3;
-  localparam FRESH_BITS_W = 6;
-  localparam WINDOW_W = 32;
   localparam POS_W = 6;
   localparam AES_TAG_W = LANE_W + 2;
   localparam RES_W = TAG_W + 1 + REASON_W + MAC_LEN_W + BLOCK_W + 2 * FRESH_W + 1;

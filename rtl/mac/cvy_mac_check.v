@@ -22,7 +22,6 @@ module cvy_mac_check (
   localparam BLOCK_W = 128;
   localparam LANE_W = 5;
   localparam NUM_LANE = 20;
-  localparam MAC_LEN_W = 5;
   localparam AES_TAG_W = LANE_W + 2;
   localparam RES_W = TAG_W + 1 + REASON_W + MAC_LEN_W + BLOCK_W + 2 * FRESH_W + 1;
 

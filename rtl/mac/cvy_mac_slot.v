@@ -41,10 +41,6 @@ module cvy_mac_slot (
   localparam OP_BLOCK = 2'd1;
   localparam OP_ERROR = 2'd2;
   localparam OP_LOAD = 2'd3;
-  localparam MAC_LEN_W = 5;
-  localparam FRESH_LEN_W = 3;
-  localparam FRESH_BITS_W = 6;
-  localparam WINDOW_W = 32;
   localparam POS_W = 6;
   localparam DIFF_W = 33;
   localparam AES_TAG_W = LANE_W + 2;
