@@ -23,6 +23,11 @@ module cvy_mac (
     mac_res_reason,
     mac_res_fresh,
     mac_res_ref,
+    mac_cand_valid,
+    mac_cand_chan,
+    mac_cand_tag,
+    mac_cand_fresh,
+    mac_cand_use,
     mac_rd_req_valid,
     mac_rd_req_ready,
     mac_rd_req_cell,
@@ -55,8 +60,7 @@ module cvy_mac (
   localparam POS_W = 6;
   localparam AES_TAG_W = LANE_W + 2;
   localparam RES_W = TAG_W + 1 + REASON_W + MAC_LEN_W + BLOCK_W + 2 * FRESH_W + 1;
-  localparam INFO_W = TAG_W + 1 + REASON_W + DATA_ID_W + 2 * POS_W + FRESH_LEN_W + FRESH_BITS_W +
-      MAC_LEN_W + WINDOW_W + FRESH_W + 1;
+  localparam INFO_W = TAG_W + 1 + REASON_W + DATA_ID_W + 2 * POS_W + MAC_LEN_W + FRESH_W + 1;
   localparam CALENDAR_LEAD = 7;
 
   input wire clk;
@@ -83,6 +87,11 @@ module cvy_mac (
   output wire [REASON_W-1:0] mac_res_reason;
   output wire [FRESH_W-1:0] mac_res_fresh;
   output wire [FRESH_W-1:0] mac_res_ref;
+  output wire mac_cand_valid;
+  output wire [CHAN_W-1:0] mac_cand_chan;
+  output wire [TAG_W-1:0] mac_cand_tag;
+  output wire [FRESH_W-1:0] mac_cand_fresh;
+  output wire mac_cand_use;
   output wire mac_rd_req_valid;
   input wire mac_rd_req_ready;
   output wire [CELL_IDX_W-1:0] mac_rd_req_cell;
@@ -114,6 +123,7 @@ module cvy_mac (
   reg [NUM_LANE-1:0] lane_two_cells;
   reg [NUM_LANE-1:0] lane_cell0;
   reg [NUM_LANE-1:0] lane_cell1;
+  reg [NUM_LANE-1:0] lane_cand;
   reg [BLK_IDX_W-1:0] lane_block[0:NUM_LANE-1];
   reg [BLK_IDX_W-1:0] lane_blocks[0:NUM_LANE-1];
   wire [LANE_SPAN-1:0] lane_two_cells_span;
@@ -251,10 +261,7 @@ module cvy_mac (
     data_id_a2,
     payload_a2,
     mac_pos_a2,
-    fresh_len_a2,
-    fresh_bits_a2,
     mac_len_a2,
-    window_a2,
     ref_a2,
     complete_a2
   };
@@ -316,6 +323,12 @@ module cvy_mac (
   wire arrive_valid;
   wire [LANE_W-1:0] arrive_lane;
   wire arrive_second;
+  wire [CELL_W-1:0] arrive_data;
+  wire cand_take_valid;
+  wire [LANE_W-1:0] cand_take_lane;
+  wire [LANE_W-1:0] fresh_rd_lane_s5;
+  wire [FRESH_W-1:0] fresh_s6;
+  wire window_ok_s6;
 
   cvy_mac_fetch u_fetch (
       .clk(clk),
@@ -330,6 +343,7 @@ module cvy_mac (
       .arrive_valid(arrive_valid),
       .arrive_lane(arrive_lane),
       .arrive_second(arrive_second),
+      .arrive_data(arrive_data),
       .mac_rd_req_valid(mac_rd_req_valid),
       .mac_rd_req_ready(mac_rd_req_ready),
       .mac_rd_req_cell(mac_rd_req_cell),
@@ -338,6 +352,36 @@ module cvy_mac (
       .buf_mac_rsp_tag(buf_mac_rsp_tag),
       .buf_mac_rsp_data(buf_mac_rsp_data),
       .buf_mac_rsp_next(buf_mac_rsp_next)
+  );
+
+  // candidate freshness as soon as the cells are in, kept for the lane
+  cvy_mac_cand u_cand (
+      .clk(clk),
+      .rst_n(rst_n),
+      .alloc_valid(alloc_a2),
+      .alloc_lane(lane_a2),
+      .alloc_tag(tag_a2),
+      .alloc_error(error_a2),
+      .alloc_two_cells(two_cells_a2),
+      .alloc_payload_len(payload_a2),
+      .alloc_fresh_len(fresh_len_a2),
+      .alloc_fresh_bits(fresh_bits_a2),
+      .alloc_window(window_a2),
+      .alloc_ref(ref_a2),
+      .buf_mac_rsp_valid(buf_mac_rsp_valid),
+      .buf_mac_rsp_tag(buf_mac_rsp_tag),
+      .arrive_valid(arrive_valid),
+      .arrive_data(arrive_data),
+      .take_valid(cand_take_valid),
+      .take_lane(cand_take_lane),
+      .rd_lane_s5(fresh_rd_lane_s5),
+      .fresh_s6(fresh_s6),
+      .window_ok_s6(window_ok_s6),
+      .mac_cand_valid(mac_cand_valid),
+      .mac_cand_chan(mac_cand_chan),
+      .mac_cand_tag(mac_cand_tag),
+      .mac_cand_fresh(mac_cand_fresh),
+      .mac_cand_use(mac_cand_use)
   );
 
   // calendar: the lane at s1 issues CALENDAR_LEAD cycles later
@@ -355,7 +399,7 @@ module cvy_mac (
 
   assign lane_s1 = calendar;
 
-  // key load command, issued in a slot its lane leaves idle
+  // key load command, issued in the next slot whatever its lane does
   reg key_pending;
   reg key_in_flight;
   reg [KEY_IDX_W-1:0] key_index;
@@ -380,7 +424,8 @@ module cvy_mac (
   generate
     for (l = 0; l < LANE_SPAN; l = l + 1) begin : g_lane_span
       if (l < NUM_LANE) begin : g_lane
-        assign lane_ready[l] = lane_busy[l] & lane_setup[l] &
+        // a lane waits for its candidate, whose freshness value it reads
+        assign lane_ready[l] = lane_busy[l] & lane_setup[l] & lane_cand[l] &
             (lane_error[l] | (lane_cell0[l] & (lane_cell1[l] | ~lane_two_cells[l])));
         assign lane_error_span[l] = lane_error[l];
         assign lane_two_cells_span[l] = lane_two_cells[l];
@@ -401,13 +446,14 @@ module cvy_mac (
   assign block_s1 = lane_block_span[lane_s1*BLK_IDX_W+:BLK_IDX_W];
   assign last_s1  = (block_s1 == lane_final_span[lane_s1*BLK_IDX_W+:BLK_IDX_W]);
 
+  // a key load takes the slot from its lane, which issues one turn later
   always @(*) begin
-    if (ready_s1 & error_s1) begin
+    if (key_pending) begin
+      op_s1 = OP_LOAD;
+    end else if (ready_s1 & error_s1) begin
       op_s1 = OP_ERROR;
     end else if (ready_s1) begin
       op_s1 = OP_BLOCK;
-    end else if (key_pending) begin
-      op_s1 = OP_LOAD;
     end else begin
       op_s1 = OP_IDLE;
     end
@@ -436,6 +482,7 @@ module cvy_mac (
       lane_two_cells <= {NUM_LANE{1'b0}};
       lane_cell0 <= {NUM_LANE{1'b0}};
       lane_cell1 <= {NUM_LANE{1'b0}};
+      lane_cand <= {NUM_LANE{1'b0}};
       for (i = 0; i < NUM_LANE; i = i + 1) begin
         lane_block[i]  <= {BLK_IDX_W{1'b0}};
         lane_blocks[i] <= {BLK_IDX_W{1'b0}};
@@ -452,6 +499,7 @@ module cvy_mac (
         lane_setup[req_lane] <= 1'b0;
         lane_cell0[req_lane] <= 1'b0;
         lane_cell1[req_lane] <= 1'b0;
+        lane_cand[req_lane]  <= 1'b0;
       end
       if (alloc_a2) begin
         lane_setup[lane_a2] <= 1'b1;
@@ -466,6 +514,9 @@ module cvy_mac (
       if (arrive_valid & arrive_second) begin
         lane_cell1[arrive_lane] <= 1'b1;
       end
+      if (cand_take_valid) begin
+        lane_cand[cand_take_lane] <= 1'b1;
+      end
     end
   end
 
@@ -476,10 +527,7 @@ module cvy_mac (
   wire [DATA_ID_W-1:0] info_data_id_s2;
   wire [POS_W-1:0] info_payload_len_s2;
   wire [POS_W-1:0] info_mac_pos_s2;
-  wire [FRESH_LEN_W-1:0] info_fresh_len_s2;
-  wire [FRESH_BITS_W-1:0] info_fresh_bits_s2;
   wire [MAC_LEN_W-1:0] info_mac_len_s2;
-  wire [WINDOW_W-1:0] info_window_s2;
   wire [FRESH_W-1:0] info_ref_s2;
   wire info_complete_s2;
   wire aes_in_valid;
@@ -500,10 +548,7 @@ module cvy_mac (
     info_data_id_s2,
     info_payload_len_s2,
     info_mac_pos_s2,
-    info_fresh_len_s2,
-    info_fresh_bits_s2,
     info_mac_len_s2,
-    info_window_s2,
     info_ref_s2,
     info_complete_s2
   } = info_s2;
@@ -521,17 +566,18 @@ module cvy_mac (
       .info_data_id_s2(info_data_id_s2),
       .info_payload_len_s2(info_payload_len_s2),
       .info_mac_pos_s2(info_mac_pos_s2),
-      .info_fresh_len_s2(info_fresh_len_s2),
-      .info_fresh_bits_s2(info_fresh_bits_s2),
       .info_mac_len_s2(info_mac_len_s2),
-      .info_window_s2(info_window_s2),
       .info_ref_s2(info_ref_s2),
       .info_complete_s2(info_complete_s2),
       .data_s2({cell1_s2, cell0_s2}),
+      .fresh_rd_lane_s5(fresh_rd_lane_s5),
+      .fresh_s6(fresh_s6),
+      .window_ok_s6(window_ok_s6),
       .key_rd_lane_s6(key_rd_lane_s6),
       .lane_key_s7(lane_key_s7),
       .load_key(key_value),
       .chain_block(aes_out_block),
+      .chain_load(aes_out_valid & aes_out_tag[LANE_W+1]),
       .aes_in_valid(aes_in_valid),
       .aes_in_block(aes_in_block),
       .aes_in_key(aes_in_key),
@@ -573,13 +619,14 @@ module cvy_mac (
         key_pending   <= 1'b0;
         key_in_flight <= 1'b1;
       end
+      // done in the cycle of the key write, so a request accepted then reads the new key
       if (aes_out_valid & aes_out_tag[LANE_W+1]) begin
         key_wr_en <= 1'b1;
+        mac_key_done <= 1'b1;
       end
       if (key_wr_en) begin
         key_in_flight <= 1'b0;
         key_loaded[key_index] <= 1'b1;
-        mac_key_done <= 1'b1;
       end
     end
   end

@@ -3,12 +3,18 @@ module cvy_mac_chk (
     rst_n,
     sta_mac_req_valid,
     sta_mac_req_chan,
+    sta_mac_req_tag,
     sta_mac_req_len,
     sta_mac_req_mac_len,
     sta_mac_req_fresh_len,
     sta_mac_req_fresh_bits,
     mac_req_room,
     mac_res_valid,
+    mac_res_chan,
+    mac_res_tag,
+    mac_cand_valid,
+    mac_cand_chan,
+    mac_cand_tag,
     mac_rd_req_valid,
     mac_rd_req_ready,
     mac_rd_req_cell,
@@ -37,12 +43,18 @@ module cvy_mac_chk (
   input logic rst_n;
   input logic sta_mac_req_valid;
   input logic [2:0] sta_mac_req_chan;
+  input logic [8:0] sta_mac_req_tag;
   input logic [10:0] sta_mac_req_len;
   input logic [4:0] sta_mac_req_mac_len;
   input logic [2:0] sta_mac_req_fresh_len;
   input logic [5:0] sta_mac_req_fresh_bits;
   input logic [NUM_CHAN-1:0] mac_req_room;
   input logic mac_res_valid;
+  input logic [2:0] mac_res_chan;
+  input logic [8:0] mac_res_tag;
+  input logic mac_cand_valid;
+  input logic [2:0] mac_cand_chan;
+  input logic [8:0] mac_cand_tag;
   input logic mac_rd_req_valid;
   input logic mac_rd_req_ready;
   input logic [11:0] mac_rd_req_cell;
@@ -61,6 +73,7 @@ module cvy_mac_chk (
   input logic [2:0] block_s1;
 
   localparam OP_BLOCK = 2'd1;
+  localparam REQ_SPAN = 8 * 512;
 
   // cycles since reset, modulo the calendar
   logic [LANE_W-1:0] cycle;
@@ -84,6 +97,40 @@ module cvy_mac_chk (
       continuation_pipe <= '0;
     end else begin
       continuation_pipe <= {continuation_pipe[5:0], continuation_s1};
+    end
+  end
+
+  // Requests and candidates outstanding, by channel and tag. A replay can
+  // share its tag with a request still in flight, so these are counts.
+  logic [ 1:0] req_count [REQ_SPAN];
+  logic [ 1:0] cand_count[REQ_SPAN];
+  logic [11:0] req_key;
+  logic [11:0] res_key;
+  logic [11:0] cand_key;
+
+  assign req_key  = {sta_mac_req_chan, sta_mac_req_tag};
+  assign res_key  = {mac_res_chan, mac_res_tag};
+  assign cand_key = {mac_cand_chan, mac_cand_tag};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int index = 0; index < REQ_SPAN; index++) begin
+        req_count[index]  <= '0;
+        cand_count[index] <= '0;
+      end
+    end else begin
+      if (sta_mac_req_valid) begin
+        req_count[req_key] <= req_count[req_key] + 2'd1 - 2'(mac_res_valid && res_key == req_key);
+      end
+      if (mac_res_valid && !(sta_mac_req_valid && req_key == res_key)) begin
+        req_count[res_key] <= req_count[res_key] - 2'd1;
+      end
+      if (mac_cand_valid) begin
+        cand_count[cand_key] <= cand_count[cand_key] + 2'd1 - 2'(mac_res_valid && res_key == cand_key);
+      end
+      if (mac_res_valid && !(mac_cand_valid && cand_key == res_key)) begin
+        cand_count[res_key] <= cand_count[res_key] - 2'd1;
+      end
     end
   end
 
@@ -169,13 +216,49 @@ module cvy_mac_chk (
   assert property (aes_in_valid |-> !(aes_in_tag[LANE_W+1] && aes_in_tag[LANE_W]))
   else $error("key load tagged as the last block of lane %0d", $sampled(aes_in_tag[LANE_W-1:0]));
 
-  // a continuation block meets its lane's previous result
+  // a continuation block meets its lane's previous result, or a key load
+  // that took the lane's last slot, while the result waits in the slot
   a_chain :
   assert property (continuation_pipe[6] |-> aes_in_valid && aes_out_valid &&
-                   aes_out_tag[LANE_W-1:0] == aes_in_tag[LANE_W-1:0] && aes_out_tag[LANE_W+1:LANE_W] == 2'b00)
+                   aes_out_tag[LANE_W-1:0] == aes_in_tag[LANE_W-1:0] && !aes_out_tag[LANE_W])
   else
     $error(
         "continuation block of lane %0d without its chain value", $sampled(aes_in_tag[LANE_W-1:0])
+    );
+
+  // candidates: one per request, before or with its result
+  a_req_count :
+  assert property (sta_mac_req_valid |-> req_count[req_key] != 2'd3)
+  else $error("more requests in flight for one tag than the checker counts");
+
+  a_cand_known :
+  assert property (!$isunknown(mac_cand_valid))
+  else $error("mac_cand_valid unknown");
+
+  a_cand_once :
+  assert property (mac_cand_valid |-> cand_count[cand_key] < req_count[cand_key])
+  else
+    $error(
+        "candidate for tag %0d of channel %0d without a request waiting for one",
+        $sampled(
+            mac_cand_tag
+        ),
+        $sampled(
+            mac_cand_chan
+        )
+    );
+
+  a_cand_before_result :
+  assert property (mac_res_valid |-> cand_count[res_key] != 0 || (mac_cand_valid && cand_key == res_key))
+  else
+    $error(
+        "result for tag %0d of channel %0d before its candidate",
+        $sampled(
+            mac_res_tag
+        ),
+        $sampled(
+            mac_res_chan
+        )
     );
 
   // key command

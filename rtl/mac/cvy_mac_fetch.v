@@ -11,6 +11,7 @@ module cvy_mac_fetch (
     arrive_valid,
     arrive_lane,
     arrive_second,
+    arrive_data,
     mac_rd_req_valid,
     mac_rd_req_ready,
     mac_rd_req_cell,
@@ -41,6 +42,7 @@ module cvy_mac_fetch (
   output wire arrive_valid;
   output wire [LANE_W-1:0] arrive_lane;
   output wire arrive_second;
+  output wire [CELL_W-1:0] arrive_data;
   output wire mac_rd_req_valid;
   input wire mac_rd_req_ready;
   output wire [CELL_IDX_W-1:0] mac_rd_req_cell;
@@ -152,5 +154,6 @@ module cvy_mac_fetch (
   assign arrive_valid  = rsp_valid_f1;
   assign arrive_lane   = rsp_lane_f1;
   assign arrive_second = rsp_second_f1;
+  assign arrive_data   = rsp_data_f1;
 
 endmodule

@@ -11,17 +11,18 @@ module cvy_mac_slot (
     info_data_id_s2,
     info_payload_len_s2,
     info_mac_pos_s2,
-    info_fresh_len_s2,
-    info_fresh_bits_s2,
     info_mac_len_s2,
-    info_window_s2,
     info_ref_s2,
     info_complete_s2,
     data_s2,
+    fresh_rd_lane_s5,
+    fresh_s6,
+    window_ok_s6,
     key_rd_lane_s6,
     lane_key_s7,
     load_key,
     chain_block,
+    chain_load,
     aes_in_valid,
     aes_in_block,
     aes_in_key,
@@ -42,7 +43,6 @@ module cvy_mac_slot (
   localparam OP_ERROR = 2'd2;
   localparam OP_LOAD = 2'd3;
   localparam POS_W = 6;
-  localparam DIFF_W = 33;
   localparam AES_TAG_W = LANE_W + 2;
   localparam RES_W = TAG_W + 1 + REASON_W + MAC_LEN_W + BLOCK_W + 2 * FRESH_W + 1;
 
@@ -58,17 +58,18 @@ module cvy_mac_slot (
   input wire [DATA_ID_W-1:0] info_data_id_s2;
   input wire [POS_W-1:0] info_payload_len_s2;
   input wire [POS_W-1:0] info_mac_pos_s2;
-  input wire [FRESH_LEN_W-1:0] info_fresh_len_s2;
-  input wire [FRESH_BITS_W-1:0] info_fresh_bits_s2;
   input wire [MAC_LEN_W-1:0] info_mac_len_s2;
-  input wire [WINDOW_W-1:0] info_window_s2;
   input wire [FRESH_W-1:0] info_ref_s2;
   input wire info_complete_s2;
   input wire [2*CELL_W-1:0] data_s2;
+  output wire [LANE_W-1:0] fresh_rd_lane_s5;
+  input wire [FRESH_W-1:0] fresh_s6;
+  input wire window_ok_s6;
   output wire [LANE_W-1:0] key_rd_lane_s6;
   input wire [2*BLOCK_W-1:0] lane_key_s7;
   input wire [BLOCK_W-1:0] load_key;
   input wire [BLOCK_W-1:0] chain_block;
+  input wire chain_load;
   output wire aes_in_valid;
   output wire [BLOCK_W-1:0] aes_in_block;
   output wire [BLOCK_W-1:0] aes_in_key;
@@ -193,11 +194,6 @@ module cvy_mac_slot (
   reg [MAC_LEN_W-1:0] mac_len_s6;
   reg [MAC_LEN_W-1:0] mac_len_s7;
   reg [MAC_LEN_W-1:0] mac_len_s8;
-  reg [WINDOW_W-1:0] window_s3;
-  reg [WINDOW_W-1:0] window_s4;
-  reg [WINDOW_W-1:0] window_s5;
-  reg [WINDOW_W-1:0] window_s6;
-  reg [WINDOW_W-1:0] window_s7;
   reg [FRESH_W-1:0] ref_s3;
   reg [FRESH_W-1:0] ref_s4;
   reg [FRESH_W-1:0] ref_s5;
@@ -209,9 +205,6 @@ module cvy_mac_slot (
   reg complete_s5;
   reg complete_s6;
   reg complete_s7;
-  reg [FRESH_BITS_W-1:0] fresh_bits_s3;
-  reg [FRESH_BITS_W-1:0] fresh_bits_s4;
-  reg [FRESH_BITS_W-1:0] fresh_bits_s5;
   reg [POS_W-1:0] payload_len_s3;
   reg [3:0] payload_len_s4;
   reg [3:0] payload_len_s5;
@@ -253,11 +246,6 @@ module cvy_mac_slot (
     mac_len_s6     <= mac_len_s5;
     mac_len_s7     <= mac_len_s6;
     mac_len_s8     <= mac_len_s7;
-    window_s3      <= info_window_s2;
-    window_s4      <= window_s3;
-    window_s5      <= window_s4;
-    window_s6      <= window_s5;
-    window_s7      <= window_s6;
     ref_s3         <= info_ref_s2;
     ref_s4         <= ref_s3;
     ref_s5         <= ref_s4;
@@ -269,9 +257,6 @@ module cvy_mac_slot (
     complete_s5    <= complete_s4;
     complete_s6    <= complete_s5;
     complete_s7    <= complete_s6;
-    fresh_bits_s3  <= info_fresh_bits_s2;
-    fresh_bits_s4  <= fresh_bits_s3;
-    fresh_bits_s5  <= fresh_bits_s4;
     payload_len_s3 <= info_payload_len_s2;
     payload_len_s4 <= payload_len_s3[3:0];
     payload_len_s5 <= payload_len_s4;
@@ -291,8 +276,6 @@ module cvy_mac_slot (
   // byte j of a window sits at bits [8j +: 8]
   wire [2*CELL_W+BLOCK_W-1:0] data_ext_s2;
   wire [8*BLOCK_W-1:0] message_s2;
-  reg [WINDOW_W-1:0] fresh_raw_s3;
-  reg [FRESH_LEN_W-1:0] fresh_len_s3;
 
   assign data_ext_s2 = {{BLOCK_W{1'b0}}, data_s2};
   assign message_s2 = {
@@ -303,27 +286,20 @@ module cvy_mac_slot (
   };
 
   always @(posedge clk) begin
-    fresh_raw_s3 <= data_ext_s2[{1'b0, info_payload_len_s2, 3'b000}+:WINDOW_W];
     mac_bytes_s3 <= data_ext_s2[{1'b0, info_mac_pos_s2, 3'b000}+:BLOCK_W];
     chunk_s3     <= message_s2[{block_s2, 7'b0000000}+:BLOCK_W];
-    fresh_len_s3 <= info_fresh_len_s2;
   end
 
-  // s3: received freshness bits, candidate with the reference's high bits
-  wire [WINDOW_W-1:0] fresh_be_s3;
-  wire [WINDOW_W-1:0] fresh_value_s3;
-  wire [WINDOW_W-1:0] fresh_mask_s3;
+  // s3: which block bytes are payload, freshness tail or zero
   wire [POS_W:0] tail_start_s3;
   wire [POS_W:0] zero_start_s3;
-  reg [FRESH_W-1:0] cand_s4;
   reg [15:0] payload_byte_s4;
   reg [15:0] zero_byte_s4;
+  reg [15:0] payload_byte_s5;
+  reg [15:0] zero_byte_s5;
+  reg [15:0] payload_byte_s6;
+  reg [15:0] zero_byte_s6;
 
-  assign fresh_be_s3 = {
-    fresh_raw_s3[7:0], fresh_raw_s3[15:8], fresh_raw_s3[23:16], fresh_raw_s3[31:24]
-  };
-  assign fresh_value_s3 = fresh_be_s3 >> {3'd4 - fresh_len_s3, 3'b000};
-  assign fresh_mask_s3 = ~({WINDOW_W{1'b1}} << fresh_bits_s3);
   assign tail_start_s3 = {1'b0, payload_len_s3} + 7'd2;
   assign zero_start_s3 = {1'b0, payload_len_s3} + 7'd18;
 
@@ -343,61 +319,24 @@ module cvy_mac_slot (
   endgenerate
 
   always @(posedge clk) begin
-    cand_s4 <= {
-      ref_s3[FRESH_W-1:WINDOW_W],
-      (ref_s3[WINDOW_W-1:0] & ~fresh_mask_s3) | (fresh_value_s3 & fresh_mask_s3)
-    };
-  end
-
-  // s4: candidate against the reference
-  reg [FRESH_W:0] delta_s5;
-  reg [FRESH_W-1:0] cand_s5;
-  reg [FRESH_W-1:0] cand_up_s5;
-  reg [15:0] payload_byte_s5;
-  reg [15:0] zero_byte_s5;
-
-  always @(posedge clk) begin
-    delta_s5        <= {1'b0, cand_s4} - {1'b0, ref_s4};
-    cand_s5         <= cand_s4;
-    cand_up_s5      <= cand_s4 + ({{(FRESH_W - 1) {1'b0}}, 1'b1} << fresh_bits_s4);
     payload_byte_s5 <= payload_byte_s4;
     zero_byte_s5    <= zero_byte_s4;
-  end
-
-  // s5: a candidate at or below the reference moves up one period
-  reg not_above_s6;
-  reg [DIFF_W-1:0] delta_s6;
-  reg [DIFF_W-1:0] delta_up_s6;
-  reg [FRESH_W-1:0] cand_s6;
-  reg [FRESH_W-1:0] cand_up_s6;
-  reg [15:0] payload_byte_s6;
-  reg [15:0] zero_byte_s6;
-
-  always @(posedge clk) begin
-    not_above_s6    <= delta_s5[FRESH_W] | (delta_s5[FRESH_W-1:0] == {FRESH_W{1'b0}});
-    delta_s6        <= delta_s5[DIFF_W-1:0];
-    delta_up_s6     <= delta_s5[DIFF_W-1:0] + ({{(DIFF_W - 1) {1'b0}}, 1'b1} << fresh_bits_s5);
-    cand_s6         <= cand_s5;
-    cand_up_s6      <= cand_up_s5;
     payload_byte_s6 <= payload_byte_s5;
     zero_byte_s6    <= zero_byte_s5;
   end
 
-  // s6: full freshness value, placed after the payload
-  wire [FRESH_W-1:0] fresh_s6;
-  wire [DIFF_W-1:0] diff_s6;
+  // s6: the lane's full freshness value, placed after the payload
   wire [BLOCK_W-1:0] tail_s6;
   wire [3:0] tail_offset_s6;
   wire [4:0] tail_rotate_s6;
   wire [3*BLOCK_W-1:0] tail_twice_s6;
   reg [FRESH_W-1:0] fresh_s7;
-  reg [DIFF_W-1:0] diff_s7;
+  reg window_ok_s7;
   reg [BLOCK_W-1:0] tail_s7;
   reg [15:0] payload_byte_s7;
   reg [15:0] zero_byte_s7;
 
-  assign fresh_s6 = not_above_s6 ? cand_up_s6 : cand_s6;
-  assign diff_s6 = not_above_s6 ? delta_up_s6 : delta_s6;
+  assign fresh_rd_lane_s5 = lane_s5;
 
   // freshness bytes most significant first, then the padding marker
   assign tail_s6 = {
@@ -419,13 +358,13 @@ module cvy_mac_slot (
 
   always @(posedge clk) begin
     fresh_s7        <= fresh_s6;
-    diff_s7         <= diff_s6;
+    window_ok_s7    <= window_ok_s6;
     tail_s7         <= tail_twice_s6[{1'b0, tail_rotate_s6, 3'b000}+:BLOCK_W];
     payload_byte_s7 <= payload_byte_s6;
     zero_byte_s7    <= zero_byte_s6;
   end
 
-  // s7: message block with the last-block subkey, window check
+  // s7: message block with the last-block subkey
   wire [BLOCK_W-1:0] merged_s7;
   wire [BLOCK_W-1:0] subkey1_s7;
   wire [BLOCK_W-1:0] subkey_s7;
@@ -448,16 +387,27 @@ module cvy_mac_slot (
   always @(posedge clk) begin
     pre_block_s8 <= merged_s7 ^ (last_s7 ? subkey_s7 : {BLOCK_W{1'b0}});
     key_s8       <= (op_s7 == OP_LOAD) ? load_key : lane_key_s7[2*BLOCK_W-1:BLOCK_W];
-    window_ok_s8 <= (diff_s7 <= {1'b0, window_s7});
+    window_ok_s8 <= window_ok_s7;
     fresh_s8     <= fresh_s7;
   end
 
   // s8: issue, chained on the lane's previous result
   wire first_s8;
+  wire [BLOCK_W-1:0] chain_s8;
+  reg [BLOCK_W-1:0] held_block;
 
+  // A key load takes a lane's slot, so the result that returns for that lane
+  // is kept here and chained one turn later, when the load's result is out.
+  always @(posedge clk) begin
+    if (op_s8 == OP_LOAD) begin
+      held_block <= chain_block;
+    end
+  end
+
+  assign chain_s8 = chain_load ? held_block : chain_block;
   assign first_s8 = (block_s8 == {BLK_IDX_W{1'b0}});
   assign aes_in_valid = (op_s8 != OP_IDLE);
-  assign aes_in_block = (op_s8 == OP_BLOCK) ? (pre_block_s8 ^ (first_s8 ? {BLOCK_W{1'b0}} : chain_block)) :
+  assign aes_in_block = (op_s8 == OP_BLOCK) ? (pre_block_s8 ^ (first_s8 ? {BLOCK_W{1'b0}} : chain_s8)) :
       {BLOCK_W{1'b0}};
   assign aes_in_key = key_s8;
   assign aes_in_tag = {

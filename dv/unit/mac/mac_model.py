@@ -59,6 +59,7 @@ class Expected:
     passed: bool
     fresh: int | None
     ref: int
+    use: bool = False
 
 
 def expect(pdu, keys):
@@ -80,7 +81,7 @@ def expect(pdu, keys):
         reason = RSN_MAC
     else:
         reason = RSN_NONE
-    return Expected(reason, mac_ok, fresh, pdu.ref)
+    return Expected(reason, mac_ok, fresh, pdu.ref, use=in_window)
 
 
 def secure(key, data_id, payload, fresh, fresh_len, fresh_bits, mac_len):

@@ -24,6 +24,10 @@ CELL_BYTES = 32
 NUM_KEY = 64
 TAG_LIMIT = 512
 CALENDAR = 20
+# from the response of a PDU's last cell to its candidate
+CAND_DELAY = 8
+# from the cycle of csr_key_valid to the cycle of mac_key_done
+KEY_LOAD_BOUND = 29
 
 
 def seed():
@@ -89,6 +93,13 @@ class MacBench:
         self.checked = 0
         self.counts = {}
         self.latencies = []
+        self.candidates = {}
+        self.cand_uses = [0, 0]
+        self.cand_leads = []
+        self.rsp_cycle = {}
+        self.key_valid_cycle = None
+        self.key_loads = []
+        self.outcomes = []
 
     async def start(self):
         dut = self.dut
@@ -151,6 +162,7 @@ class MacBench:
         self.cycle += 1
         dut = self.dut
 
+        self.collect_candidate()
         self.collect_result()
 
         # key command
@@ -159,6 +171,7 @@ class MacBench:
             index, key = self.key_sent
             self.keys[index] = key
             self.key_sent = None
+            self.key_loads.append((self.key_valid_cycle, self.cycle))
         dut.csr_key_valid.value = 0
         if self.key_queue and self.key_sent is None and self.signal("mac_key_ready"):
             index, key = self.key_queue.popleft()
@@ -166,6 +179,7 @@ class MacBench:
             dut.csr_key_index.value = index
             dut.csr_key_value.value = int.from_bytes(key, "big")
             self.key_sent = (index, key)
+            self.key_valid_cycle = self.cycle
 
         # read port
         # valid never depends on ready, so the transfer at the coming edge is known now
@@ -177,6 +191,7 @@ class MacBench:
         if pending and pending[0][0] <= self.cycle + 1:
             _, cell, tag = pending.popleft()
             data, link = self.buffer.cells[cell]
+            self.rsp_cycle[cell] = self.cycle
             dut.buf_mac_rsp_valid.value = 1
             dut.buf_mac_rsp_tag.value = tag
             dut.buf_mac_rsp_data.value = data
@@ -217,17 +232,46 @@ class MacBench:
         # taken at the coming rising edge, so the latency counts from cycle + 1
         self.in_flight[tag] = (pdu, chain, self.cycle + 1, expect(pdu, self.keys))
 
+    def describe(self, tag, pdu):
+        return (
+            f"cycle {self.cycle}, tag {tag}, channel {pdu.chan}, length {len(pdu.data)},"
+            f" freshness {pdu.fresh_len} bytes {pdu.fresh_bits} bits, MAC {pdu.mac_len},"
+            f" key {pdu.key_idx}, reference {pdu.ref:#x}, window {pdu.window:#x} {pdu.notes}"
+        )
+
+    def collect_candidate(self):
+        if not self.signal("mac_cand_valid"):
+            return
+        tag = self.signal("mac_cand_tag")
+        assert tag in self.in_flight, f"cycle {self.cycle}: candidate for tag {tag}, which is not in flight"
+        assert tag not in self.candidates, f"cycle {self.cycle}: second candidate for tag {tag}"
+        pdu, chain, _, expected = self.in_flight[tag]
+        where = self.describe(tag, pdu)
+        assert self.signal("mac_cand_chan") == pdu.chan, f"{where}: candidate channel {self.signal('mac_cand_chan')}"
+        use = self.signal("mac_cand_use")
+        if expected.fresh is None:
+            assert use == 0, f"{where}: candidate of a PDU that is too short or has no key marked for use"
+        else:
+            fresh = self.signal("mac_cand_fresh")
+            assert fresh == expected.fresh, f"{where}: candidate {fresh:#x}, expected {expected.fresh:#x}"
+            assert use == int(expected.use), f"{where}: candidate use {use}, expected {int(expected.use)}"
+            cells = [pdu.handle]
+            if len(pdu.data) > CELL_BYTES:
+                cells.append(self.buffer.cells[pdu.handle][1])
+            delay = self.cycle - max(self.rsp_cycle[cell] for cell in cells)
+            assert delay == CAND_DELAY, f"{where}: candidate {delay} cycles after the last cell, not {CAND_DELAY}"
+        self.candidates[tag] = self.cycle
+        self.cand_uses[use] += 1
+
     def collect_result(self):
         if not self.signal("mac_res_valid"):
             return
         tag = self.signal("mac_res_tag")
         assert tag in self.in_flight, f"cycle {self.cycle}: result for tag {tag}, which is not in flight"
+        assert tag in self.candidates, f"cycle {self.cycle}: result for tag {tag} before its candidate"
+        self.cand_leads.append(self.cycle - self.candidates.pop(tag))
         pdu, chain, start, expected = self.in_flight.pop(tag)
-        where = (
-            f"cycle {self.cycle}, tag {tag}, channel {pdu.chan}, length {len(pdu.data)},"
-            f" freshness {pdu.fresh_len} bytes {pdu.fresh_bits} bits, MAC {pdu.mac_len},"
-            f" key {pdu.key_idx}, reference {pdu.ref:#x}, window {pdu.window:#x} {pdu.notes}"
-        )
+        where = self.describe(tag, pdu)
         reason = self.signal("mac_res_reason")
         if expected.fresh is not None:
             fresh = self.signal("mac_res_fresh")
@@ -240,6 +284,7 @@ class MacBench:
         self.checked += 1
         self.counts[expected.reason] = self.counts.get(expected.reason, 0) + 1
         self.latencies.append((pdu, self.cycle - start))
+        self.outcomes.append((start, expected.reason, pdu))
         if chain is not None:
             self.buffer.release(chain)
 
@@ -400,6 +445,134 @@ async def test_random_pdus(dut):
     dut._log.info(f"{bench.checked} results checked ({counts})")
     for reason in (RSN_NONE, RSN_MAC, RSN_FRESHNESS, RSN_SHORT_SECURED, RSN_INVALID_KEY):
         assert bench.counts.get(reason, 0) > 0, f"no result with reason {reason} was produced"
+    dut._log.info(
+        f"candidates: {bench.cand_uses[1]} for use, {bench.cand_uses[0]} not,"
+        f" {min(bench.cand_leads)} to {max(bench.cand_leads)} cycles ahead of the result"
+    )
+    assert all(bench.cand_uses), "candidates of one use flag only"
+    assert sum(bench.cand_uses) == bench.checked
+
+
+async def wait_all_lanes_busy(bench, feed, limit=5000):
+    """Steps until every lane has been busy for a whole turn and the cipher is taking a block now."""
+    busy = deque(maxlen=CALENDAR)
+    for _ in range(limit):
+        feed()
+        await bench.step()
+        busy.append(bench.signal("lane_busy") == (1 << CALENDAR) - 1)
+        if len(busy) == CALENDAR and all(busy) and bench.signal("aes_in_valid"):
+            return
+    raise AssertionError(f"cycle {bench.cycle}: the lanes were never all busy for a whole turn")
+
+
+@cocotb.test()
+async def test_key_load_full_load(dut):
+    rng = random.Random(f"{seed()}-keyload")
+    bench = MacBench(dut, rng, latency=(3, 6), ready_rate=1.0)
+    await bench.start()
+    source = PduSource(rng, bench)
+    index = 17
+    loads = 6
+    chain = [random_key(rng) for _ in range(loads + 1)]
+    bench.load_key(index, chain[0])
+    await bench.run_until_idle()
+
+    # PDUs signed under the key in force or the next one, so a request that
+    # reads the wrong key fails where the model passes, and the reverse
+    signer = {"key": 0}
+
+    def feed():
+        for chan in range(NUM_CHAN):
+            while len(bench.requests[chan]) < 4:
+                key = chain[min(signer["key"] + rng.randrange(2), loads)]
+                bench.send(source.make(chan, index, key, length=rng.choice([40, 48, 56, 64]), kind=1.0))
+
+    bench.outcomes.clear()
+    sides = {"before": [0, 0], "after": [0, 0]}
+    held = 0
+    for load in range(loads):
+        await wait_all_lanes_busy(bench, feed)
+        assert bench.signal("mac_req_room") == 0, f"cycle {bench.cycle}: a lane is free under full load"
+        begin = bench.cycle
+        loaded = len(bench.key_loads)
+        bench.load_key(index, chain[load + 1])
+        while len(bench.key_loads) == loaded:
+            feed()
+            await bench.step()
+            # the load's block goes in while the lane's own block comes out mid-PDU
+            if bench.signal("aes_in_valid") and bench.signal("aes_in_tag") >> 6:
+                out_tag = bench.signal("aes_out_tag")
+                held += bench.signal("aes_out_valid") and not out_tag >> 5
+            assert bench.cycle - begin < 10 * KEY_LOAD_BOUND, "key load never finished"
+        sent, done = bench.key_loads[-1]
+        dut._log.info(f"key load {load} with every lane busy: {done - sent} cycles")
+        assert done - sent <= KEY_LOAD_BOUND, f"key load took {done - sent} cycles, bound {KEY_LOAD_BOUND}"
+        signer["key"] = load + 1
+        for _ in range(200):
+            feed()
+            await bench.step()
+        # requests taken in the last 60 cycles before the done cycle and in the 60 from it
+        for start, reason, _ in bench.outcomes:
+            side = "before" if done - 60 <= start < done else "after" if done <= start < done + 60 else None
+            if side:
+                sides[side][reason == RSN_NONE] += 1
+        bench.outcomes.clear()
+
+    for chan in range(NUM_CHAN):
+        bench.requests[chan].clear()
+    await bench.run_until_idle()
+    dut._log.info(
+        f"{bench.checked} results checked, {held} of {loads} loads in the middle of a lane's PDU;"
+        f" around the done cycles, failed and passed:"
+        f" before {sides['before']}, after {sides['after']}"
+    )
+    assert all(count > 0 for side in sides.values() for count in side), f"a side of the key change is untested {sides}"
+    assert held > 0, "no key load took the slot of a lane in the middle of a PDU"
+
+
+@cocotb.test()
+async def test_key_load_boundary(dut):
+    rng = random.Random(f"{seed()}-boundary")
+    bench = MacBench(dut, rng, latency=(3, 6), ready_rate=1.0)
+    await bench.start()
+    source = PduSource(rng, bench)
+    index = 3
+    current = random_key(rng)
+    bench.load_key(index, current)
+    await bench.run_until_idle()
+
+    def passing_pdu(key):
+        while True:
+            pdu = source.make(rng.randrange(NUM_CHAN), index, key, kind=1.0)
+            if expect(pdu, {index: key}).reason == RSN_NONE:
+                return pdu
+
+    # one request accepted two cycles before the done cycle up to one after,
+    # signed under the key that the request must read
+    for repeat in range(3):
+        for offset in (-2, -1, 0, 1):
+            for _ in range(rng.randrange(CALENDAR)):
+                await bench.step()
+            following = random_key(rng)
+            bench.load_key(index, following)
+            await bench.step()
+            sent = bench.key_valid_cycle
+            assert sent == bench.cycle
+            while bench.cycle < sent + KEY_LOAD_BOUND + offset - 1:
+                await bench.step()
+            pdu = passing_pdu(current if offset < 0 else following)
+            pdu.notes.append(f"offset {offset} from the done cycle")
+            bench.send(pdu)
+            await bench.step()
+            await bench.run_until_idle()
+            _, done = bench.key_loads[-1]
+            start, reason, seen = bench.outcomes[-1]
+            assert seen is pdu
+            assert done - sent == KEY_LOAD_BOUND, f"key load took {done - sent} cycles"
+            assert start - 1 - done == offset, f"request accepted {start - 1 - done} cycles from done, aimed at {offset}"
+            assert reason == RSN_NONE, f"offset {offset}: the model expects reason {reason}"
+            current = following
+    dut._log.info(f"{bench.checked} results checked around key loads of {KEY_LOAD_BOUND} cycles")
 
 
 @cocotb.test()
@@ -426,8 +599,8 @@ async def test_can_latency(dut):
         f" from request to result ({sorted(set(blocks for _, blocks in figures))} blocks)"
     )
     for latency, blocks in figures:
-        # fetch, one calendar turn at most to reach the lane's slot, then one turn per block
-        assert latency <= 4 + 2 * 8 + CALENDAR + 7 + CALENDAR * blocks + 4, f"latency {latency}"
+        # fetch, candidate, one calendar turn at most to reach the lane's slot, then one turn per block
+        assert latency <= 4 + 2 * 8 + CAND_DELAY + CALENDAR + 7 + CALENDAR * blocks + 4, f"latency {latency}"
 
 
 @cocotb.test()

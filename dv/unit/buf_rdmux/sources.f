@@ -1,0 +1,2 @@
+-f rtl/buf/buf.f
+-f rtl/buf/buf_chk.f
