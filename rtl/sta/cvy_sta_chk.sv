@@ -26,7 +26,24 @@ module cvy_sta_chk (
     sta_ev_accept,
     sta_ev_reason,
     cmt_grant,
-    head_entry
+    head_entry,
+    sta_mac_req_valid,
+    sta_mac_req_chan,
+    sta_mac_req_tag,
+    sta_mac_req_replay,
+    mac_req_room,
+    mac_res_valid,
+    mac_res_chan,
+    mac_res_tag,
+    mac_res_replay,
+    mac_cand_valid,
+    mac_cand_chan,
+    mac_cand_tag,
+    replay_valid,
+    replay_chan,
+    retire_valid,
+    retire_chan,
+    retire_entry
 );
 
   `include "cvy_defs.vh"
@@ -62,12 +79,40 @@ module cvy_sta_chk (
   input wire [REASON_W-1:0] sta_ev_reason;
   input wire [NUM_CHAN-1:0] cmt_grant;
   input wire [NUM_CHAN*ROQ_IDX_W-1:0] head_entry;
+  input wire sta_mac_req_valid;
+  input wire [CHAN_W-1:0] sta_mac_req_chan;
+  input wire [TAG_W-1:0] sta_mac_req_tag;
+  input wire sta_mac_req_replay;
+  input wire [NUM_CHAN-1:0] mac_req_room;
+  input wire mac_res_valid;
+  input wire [CHAN_W-1:0] mac_res_chan;
+  input wire [TAG_W-1:0] mac_res_tag;
+  input wire mac_res_replay;
+  input wire mac_cand_valid;
+  input wire [CHAN_W-1:0] mac_cand_chan;
+  input wire [TAG_W-1:0] mac_cand_tag;
+  input wire replay_valid;
+  input wire [CHAN_W-1:0] replay_chan;
+  input wire retire_valid;
+  input wire [CHAN_W-1:0] retire_chan;
+  input wire [ROQ_IDX_W-1:0] retire_entry;
 
-  // per-channel counts of keys, lookups sent and commits
+  // Per-channel counts of keys, lookups sent, grants and outcomes. A replay
+  // sends the channel's grants back to its oldest entry without an outcome.
   int unsigned keys[NUM_CHAN];
   int unsigned looked[NUM_CHAN];
   int unsigned committed[NUM_CHAN];
+  int unsigned retired[NUM_CHAN];
   logic [TAG_W-1:0] outstanding[$];
+
+  // grants in flight, by age, and whether a replay cancelled them
+  logic [COMMIT_LATENCY-1:0] flight_valid;
+  logic [CHAN_W-1:0] flight_chan[COMMIT_LATENCY];
+  logic [COMMIT_LATENCY-1:0] flight_cancel;
+
+  // MAC requests without a result, by tag, with their replay bit
+  logic [(1<<TAG_W)-1:0] mac_open;
+  logic [(1<<TAG_W)-1:0] mac_open_replay;
 
   function automatic int unsigned depth_of(int chan);
     return (chan == CHAN_CAN) ? ROQ_CAN_DEPTH : ROQ_ETH_DEPTH;
@@ -83,8 +128,13 @@ module cvy_sta_chk (
         keys[chan] <= 0;
         looked[chan] <= 0;
         committed[chan] <= 0;
+        retired[chan] <= 0;
       end
       outstanding.delete();
+      flight_valid <= '0;
+      flight_cancel <= '0;
+      mac_open <= '0;
+      mac_open_replay <= '0;
     end else begin
       for (int chan = 0; chan < NUM_CHAN; chan++) begin
         if (ing_key_valid[chan]) begin
@@ -105,8 +155,79 @@ module cvy_sta_chk (
           a_commit_allocated :
           assert (committed[chan] < keys[chan])
           else $error("channel %0d commits an entry that was never allocated", chan);
+          a_commit_no_mac_open :
+          assert (!mac_open[{chan[CHAN_W-1:0], head_entry[chan*ROQ_IDX_W+:ROQ_IDX_W]}])
+          else
+            $error(
+                "channel %0d commits entry %0d with a MAC request open",
+                chan,
+                head_entry[chan*ROQ_IDX_W+:ROQ_IDX_W]
+            );
           committed[chan] <= committed[chan] + 1;
         end
+        if (retire_valid && (int'(retire_chan) == chan)) begin
+          retired[chan] <= retired[chan] + 1;
+        end
+        if (replay_valid && (int'(replay_chan) == chan)) begin
+          committed[chan] <= retired[chan];
+        end
+      end
+
+      // every grant gives an outcome unless a replay of its channel cancelled it
+      if (flight_valid[COMMIT_LATENCY-1]) begin
+        a_commit_outcome :
+        assert (sta_ev_valid == !flight_cancel[COMMIT_LATENCY-1])
+        else
+          $error(
+              "commit on channel %0d: outcome %0d, cancelled %0d",
+              flight_chan[COMMIT_LATENCY-1],
+              sta_ev_valid,
+              flight_cancel[COMMIT_LATENCY-1]
+          );
+      end
+      for (int age = COMMIT_LATENCY - 1; age > 0; age--) begin
+        flight_valid[age] <= flight_valid[age-1];
+        flight_chan[age] <= flight_chan[age-1];
+        flight_cancel[age] <= flight_cancel[age-1] ||
+            (replay_valid && (flight_chan[age-1] == replay_chan));
+      end
+      flight_valid[0]  <= |cmt_grant;
+      flight_chan[0]   <= CHAN_W'($clog2(cmt_grant));
+      flight_cancel[0] <= replay_valid && (CHAN_W'($clog2(cmt_grant)) == replay_chan);
+
+      // MAC handshakes
+      if (mac_res_valid) begin
+        a_mac_result_open :
+        assert (mac_open[mac_res_tag] && (mac_res_tag[TAG_W-1:ROQ_IDX_W] == mac_res_chan))
+        else $error("MAC result for tag %h without a request", mac_res_tag);
+        a_mac_result_replay :
+        assert (mac_res_replay == mac_open_replay[mac_res_tag])
+        else $error("MAC result for tag %h with the wrong replay bit", mac_res_tag);
+      end
+      if (mac_cand_valid) begin
+        a_mac_cand_open :
+        assert (mac_open[mac_cand_tag] && (mac_cand_tag[TAG_W-1:ROQ_IDX_W] == mac_cand_chan))
+        else $error("MAC candidate for tag %h without a request", mac_cand_tag);
+      end
+      if (sta_mac_req_valid) begin
+        a_mac_one_open :
+        assert (!mac_open[sta_mac_req_tag])
+        else $error("second MAC request for tag %h", sta_mac_req_tag);
+      end
+      if (retire_valid) begin
+        a_outcome_no_mac_open :
+        assert (!mac_open[{retire_chan, retire_entry}])
+        else
+          $error(
+              "outcome of channel %0d entry %0d with a MAC request open", retire_chan, retire_entry
+          );
+      end
+      if (mac_res_valid) begin
+        mac_open[mac_res_tag] <= 1'b0;
+      end
+      if (sta_mac_req_valid) begin
+        mac_open[sta_mac_req_tag] <= 1'b1;
+        mac_open_replay[sta_mac_req_tag] <= sta_mac_req_replay;
       end
 
       if (lk_fire) begin
@@ -191,10 +312,6 @@ module cvy_sta_chk (
   assert property (csr_st_valid && sta_st_ready |-> cmt_grant == {NUM_CHAN{1'b0}});
 
   // one outcome per commit, one done per command
-  a_commit_outcome :
-  assert property ((|cmt_grant) |-> ##COMMIT_LATENCY sta_ev_valid)
-  else $error("commit without outcome");
-
   a_outcome_commit :
   assert property (sta_ev_valid |-> $past(|cmt_grant, COMMIT_LATENCY))
   else $error("outcome without commit");
@@ -223,6 +340,14 @@ module cvy_sta_chk (
       sta_out_dest
   ) : 0))
   else $error("reference count %0d does not match the destinations", $sampled(sta_ref_count));
+
+  a_mac_room :
+  assert property (sta_mac_req_valid |-> mac_req_room[sta_mac_req_chan])
+  else $error("MAC request on channel %0d without room", $sampled(sta_mac_req_chan));
+
+  a_mac_tag :
+  assert property (sta_mac_req_valid |-> sta_mac_req_tag[TAG_W-1:ROQ_IDX_W] == sta_mac_req_chan &&
+                   sta_mac_req_chan < NUM_CHAN);
 
   a_kind_dest :
   assert property (sta_out_valid && (sta_out_entry[ENQ_KIND_BIT] == KIND_ETH) |->
@@ -259,5 +384,22 @@ bind cvy_sta cvy_sta_chk u_cvy_sta_chk (
     .sta_ev_accept(sta_ev_accept),
     .sta_ev_reason(sta_ev_reason),
     .cmt_grant(cmt_grant),
-    .head_entry(head_entry)
+    .head_entry(head_entry),
+    .sta_mac_req_valid(sta_mac_req_valid),
+    .sta_mac_req_chan(sta_mac_req_chan),
+    .sta_mac_req_tag(sta_mac_req_tag),
+    .sta_mac_req_replay(sta_mac_req_replay),
+    .mac_req_room(mac_req_room),
+    .mac_res_valid(mac_res_valid),
+    .mac_res_chan(mac_res_chan),
+    .mac_res_tag(mac_res_tag),
+    .mac_res_replay(mac_res_replay),
+    .mac_cand_valid(mac_cand_valid),
+    .mac_cand_chan(mac_cand_chan),
+    .mac_cand_tag(mac_cand_tag),
+    .replay_valid(replay_valid),
+    .replay_chan(replay_chan),
+    .retire_valid(retire_valid),
+    .retire_chan(retire_chan),
+    .retire_entry(retire_entry)
 );

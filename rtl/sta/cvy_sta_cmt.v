@@ -45,9 +45,42 @@ module cvy_sta_cmt (
     op_limit_s5,
     op_ceiling_s5,
     op_restart_s5,
+    op_sec_s5,
+    op_mac_pass_s5,
+    op_cand_s5,
+    op_cand_prev_s5,
+    op_high_mask_s5,
+    op_low_mask_s5,
+    op_floor_s5,
+    op_live_s6,
     gen_ok_s7,
     rate_pass_s7,
+    stand_s7,
+    fresh_ok_s7,
     value_s7,
+    read_req,
+    read_index,
+    read_grant,
+    read_done,
+    read_fresh,
+    mac_res_valid,
+    mac_res_tag,
+    mac_res_pass,
+    mac_res_reason,
+    mac_res_fresh,
+    sent_valid,
+    sent_tag,
+    sent_fields,
+    replay_valid,
+    replay_chan,
+    replay_entry,
+    replay_end_idx,
+    replay_ref,
+    replay_fields,
+    retire_valid,
+    retire_chan,
+    retire_entry,
+    retire_accept,
     sta_st_done,
     sta_st_rd_fresh,
     sta_st_rd_rate_time,
@@ -79,6 +112,13 @@ module cvy_sta_cmt (
   localparam GROUP_COUNT_W = 3;
   localparam START_W = TIME_W - FRAC_W;
   localparam PROD_W = LEN_W + RATE_COST_W;
+  localparam MRES_W = REASON_W + 1 + FRESH_W;
+  localparam FIELDS_W = CELL_IDX_W + LEN_W + MAC_LEN_W + FRESH_LEN_W + FRESH_BITS_W + WINDOW_W +
+      KEY_IDX_W + DATA_ID_W;
+  localparam LOW_W = 32;
+  localparam FLOOR_W = WINDOW_W + 2;
+  localparam [FRESH_W-1:0] FRESH_ONE = 1;
+  localparam [LOW_W-1:0] LOW_ONES = {LOW_W{1'b1}};
 
   input wire clk;
   input wire rst_n;
@@ -126,9 +166,42 @@ module cvy_sta_cmt (
   output wire [RATE_TIME_W-1:0] op_limit_s5;
   output wire [RATE_TIME_W-1:0] op_ceiling_s5;
   output wire [RATE_TIME_W-1:0] op_restart_s5;
+  output wire op_sec_s5;
+  output wire op_mac_pass_s5;
+  output wire [FRESH_W-1:0] op_cand_s5;
+  output wire [FRESH_W-1:0] op_cand_prev_s5;
+  output wire [FRESH_W-1:0] op_high_mask_s5;
+  output wire [LOW_W-1:0] op_low_mask_s5;
+  output wire [FLOOR_W-1:0] op_floor_s5;
+  output wire op_live_s6;
   input wire gen_ok_s7;
   input wire rate_pass_s7;
+  input wire stand_s7;
+  input wire fresh_ok_s7;
   input wire [STATE_W-1:0] value_s7;
+  input wire [NUM_CHAN-1:0] read_req;
+  input wire [NUM_CHAN*STATE_IDX_W-1:0] read_index;
+  output wire [NUM_CHAN-1:0] read_grant;
+  output wire [NUM_CHAN-1:0] read_done;
+  output wire [FRESH_W-1:0] read_fresh;
+  input wire mac_res_valid;
+  input wire [TAG_W-1:0] mac_res_tag;
+  input wire mac_res_pass;
+  input wire [REASON_W-1:0] mac_res_reason;
+  input wire [FRESH_W-1:0] mac_res_fresh;
+  input wire sent_valid;
+  input wire [TAG_W-1:0] sent_tag;
+  input wire [FIELDS_W-1:0] sent_fields;
+  output wire replay_valid;
+  output wire [CHAN_W-1:0] replay_chan;
+  output wire [ROQ_IDX_W-1:0] replay_entry;
+  output wire [ROQ_IDX_W-1:0] replay_end_idx;
+  output wire [FRESH_W-1:0] replay_ref;
+  output wire [FIELDS_W-1:0] replay_fields;
+  output wire retire_valid;
+  output wire [CHAN_W-1:0] retire_chan;
+  output wire [ROQ_IDX_W-1:0] retire_entry;
+  output wire retire_accept;
   output reg sta_st_done;
   output reg [FRESH_W-1:0] sta_st_rd_fresh;
   output reg [RATE_TIME_W-1:0] sta_st_rd_rate_time;
@@ -154,10 +227,18 @@ module cvy_sta_cmt (
 
   // select
   wire st_take_s0;
+  wire read_take_s0;
+  wire [NUM_CHAN-1:0] read_pick_s0;
   wire [NUM_CHAN-1:0] rr_grant_s0;
   reg [CHAN_W-1:0] chan_s0;
   reg [ROQ_IDX_W-1:0] entry_s0;
   reg [ROQ_IDX_W-1:0] end_idx_s0;
+  reg [CHAN_W-1:0] read_chan_s0;
+  reg [STATE_IDX_W-1:0] read_index_s0;
+
+  // replay of the entry in s7 cancels the younger entries of its channel
+  wire replay_s7;
+  wire [CHAN_W-1:0] kill_chan;
 
   // ram read
   reg cmt_valid_s1;
@@ -165,6 +246,8 @@ module cvy_sta_cmt (
   reg [ROQ_IDX_W-1:0] entry_s1;
   reg [ROQ_IDX_W-1:0] end_idx_s1;
   reg st_valid_s1;
+  reg read_valid_s1;
+  reg [CHAN_W-1:0] read_chan_s1;
   reg [ST_OP_W-1:0] st_op_s1;
   reg [STATE_IDX_W-1:0] st_index_s1;
   reg [FRESH_W-1:0] st_fresh_s1;
@@ -174,6 +257,8 @@ module cvy_sta_cmt (
   reg cmt_valid_s2;
   reg [CHAN_W-1:0] chan_s2;
   reg st_valid_s2;
+  reg read_valid_s2;
+  reg [CHAN_W-1:0] read_chan_s2;
   reg [ST_OP_W-1:0] st_op_s2;
   reg [STATE_IDX_W-1:0] st_index_s2;
   reg [FRESH_W-1:0] st_fresh_s2;
@@ -194,9 +279,29 @@ module cvy_sta_cmt (
   wire is_frame_s2;
   wire id_rewrite_s2;
   reg [ENQ_W-1:0] enq_s2;
+  reg [ROQ_IDX_W-1:0] entry_s2;
+  reg [ROQ_IDX_W-1:0] end_idx_s2;
+  wire [MRES_W-1:0] mres_s2;
+  wire [FIELDS_W-1:0] fields_s2;
+  wire secured_s2;
+  wire requested_s2;
 
   // rate product
   reg cmt_valid_s3;
+  reg [CHAN_W-1:0] chan_s3;
+  reg [ROQ_IDX_W-1:0] entry_s3;
+  reg [ROQ_IDX_W-1:0] end_idx_s3;
+  reg read_valid_s3;
+  reg [CHAN_W-1:0] read_chan_s3;
+  reg requested_s3;
+  reg [REASON_W-1:0] mac_reason_s3;
+  reg mac_pass_s3;
+  reg [FRESH_W-1:0] cand_s3;
+  reg [FRESH_BITS_W-1:0] fresh_bits_s3;
+  reg [WINDOW_W-1:0] window_s3;
+  reg [FIELDS_W-1:0] fields_s3;
+  wire [FRESH_W-1:0] step_s3;
+  wire [LOW_W-1:0] low_mask_s3;
   reg hit_s3;
   reg [REASON_W-1:0] ingress_reason_s3;
   reg [NUM_PORT-1:0] dest_s3;
@@ -220,6 +325,17 @@ module cvy_sta_cmt (
 
   // rate chunk sums
   reg cmt_valid_s4;
+  reg [CHAN_W-1:0] chan_s4;
+  reg [ROQ_IDX_W-1:0] entry_s4;
+  reg [ROQ_IDX_W-1:0] end_idx_s4;
+  reg read_valid_s4;
+  reg [CHAN_W-1:0] read_chan_s4;
+  reg requested_s4;
+  reg [REASON_W-1:0] mac_reason_s4;
+  reg mac_pass_s4;
+  reg [FRESH_W-1:0] cand_s4;
+  reg [LOW_W-1:0] low_mask_s4;
+  reg [FIELDS_W-1:0] fields_s4;
   reg hit_s4;
   reg [REASON_W-1:0] early_reason_s4;
   reg dest_empty_s4;
@@ -244,6 +360,21 @@ module cvy_sta_cmt (
 
   // carry select and state read
   reg cmt_valid_s5;
+  reg [CHAN_W-1:0] chan_s5;
+  reg [ROQ_IDX_W-1:0] entry_s5;
+  reg [ROQ_IDX_W-1:0] end_idx_s5;
+  reg read_valid_s5;
+  reg [CHAN_W-1:0] read_chan_s5;
+  reg requested_s5;
+  reg [REASON_W-1:0] mac_reason_s5;
+  reg mac_pass_s5;
+  reg [FRESH_W-1:0] cand_s5;
+  reg [LOW_W-1:0] low_mask_s5;
+  reg [FIELDS_W-1:0] fields_s5;
+  wire [FRESH_W-1:0] floor_s5;
+  wire mac_reason_ok_s5;
+  wire sec_clean_s5;
+  wire unused_floor_bits;
   reg hit_s5;
   reg [REASON_W-1:0] early_reason_s5;
   reg dest_empty_s5;
@@ -270,6 +401,15 @@ module cvy_sta_cmt (
 
   // state modify
   reg cmt_valid_s6;
+  reg [CHAN_W-1:0] chan_s6;
+  reg [ROQ_IDX_W-1:0] entry_s6;
+  reg [ROQ_IDX_W-1:0] end_idx_s6;
+  reg read_valid_s6;
+  reg [CHAN_W-1:0] read_chan_s6;
+  reg requested_s6;
+  reg [REASON_W-1:0] mac_reason_s6;
+  reg mac_pass_s6;
+  reg [FIELDS_W-1:0] fields_s6;
   reg [REASON_W-1:0] early_reason_s6;
   reg dest_empty_s6;
   reg secured_s6;
@@ -289,6 +429,16 @@ module cvy_sta_cmt (
 
   // state write and outcome
   reg cmt_valid_s7;
+  reg [CHAN_W-1:0] chan_s7;
+  reg [ROQ_IDX_W-1:0] entry_s7;
+  reg [ROQ_IDX_W-1:0] end_idx_s7;
+  reg read_valid_s7;
+  reg [CHAN_W-1:0] read_chan_s7;
+  reg requested_s7;
+  reg [REASON_W-1:0] mac_reason_s7;
+  reg mac_pass_s7;
+  reg [FIELDS_W-1:0] fields_s7;
+  wire mac_reason_ok_s7;
   reg [REASON_W-1:0] early_reason_s7;
   reg dest_empty_s7;
   reg secured_s7;
@@ -317,7 +467,10 @@ module cvy_sta_cmt (
     end
   end
 
-  assign st_take_s0 = csr_st_valid && sta_st_ready;
+  // A reference read for the MAC requests takes a slot the same way, after
+  // a state command.
+  assign st_take_s0   = csr_st_valid && sta_st_ready;
+  assign read_take_s0 = (|read_req) && sta_st_ready && !st_take_s0;
 
   cvy_sta_rr #(
       .N(NUM_CHAN)
@@ -325,11 +478,33 @@ module cvy_sta_cmt (
       .clk(clk),
       .rst_n(rst_n),
       .req(head_ready),
-      .advance(!st_take_s0),
+      .advance(!st_take_s0 && !read_take_s0),
       .grant(rr_grant_s0)
   );
 
-  assign cmt_grant = st_take_s0 ? {NUM_CHAN{1'b0}} : rr_grant_s0;
+  cvy_sta_rr #(
+      .N(NUM_CHAN)
+  ) u_read_rr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(read_req),
+      .advance(read_take_s0),
+      .grant(read_pick_s0)
+  );
+
+  assign cmt_grant  = (st_take_s0 || read_take_s0) ? {NUM_CHAN{1'b0}} : rr_grant_s0;
+  assign read_grant = read_take_s0 ? read_pick_s0 : {NUM_CHAN{1'b0}};
+
+  always @(*) begin
+    read_chan_s0  = {CHAN_W{1'b0}};
+    read_index_s0 = {STATE_IDX_W{1'b0}};
+    for (chan = 0; chan < NUM_CHAN; chan = chan + 1) begin
+      if (read_pick_s0[chan]) begin
+        read_chan_s0  = chan[CHAN_W-1:0];
+        read_index_s0 = read_index[chan*STATE_IDX_W+:STATE_IDX_W];
+      end
+    end
+  end
 
   always @(*) begin
     chan_s0 = {CHAN_W{1'b0}};
@@ -346,11 +521,13 @@ module cvy_sta_cmt (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cmt_valid_s1 <= 1'b0;
-      st_valid_s1  <= 1'b0;
+      cmt_valid_s1  <= 1'b0;
+      st_valid_s1   <= 1'b0;
+      read_valid_s1 <= 1'b0;
     end else begin
-      cmt_valid_s1 <= |cmt_grant;
-      st_valid_s1  <= st_take_s0;
+      cmt_valid_s1  <= (|cmt_grant) && !(replay_s7 && (chan_s0 == kill_chan));
+      st_valid_s1   <= st_take_s0;
+      read_valid_s1 <= read_take_s0;
     end
   end
 
@@ -358,8 +535,9 @@ module cvy_sta_cmt (
     chan_s1 <= chan_s0;
     entry_s1 <= entry_s0;
     end_idx_s1 <= end_idx_s0;
-    st_op_s1 <= csr_st_op;
-    st_index_s1 <= csr_st_index;
+    read_chan_s1 <= read_chan_s0;
+    st_op_s1 <= st_take_s0 ? csr_st_op : ST_OP_READ;
+    st_index_s1 <= st_take_s0 ? csr_st_index : read_index_s0;
     st_fresh_s1 <= csr_st_fresh;
     st_time_s1 <= csr_st_rate_time;
   end
@@ -402,18 +580,50 @@ module cvy_sta_cmt (
       .wr_data(kinfo_wr_key)
   );
 
+  // MAC results by tag, and the request each one answers
+  cvy_ram_tp #(
+      .DEPTH(RES_DEPTH),
+      .WIDTH(MRES_W)
+  ) u_mres_ram (
+      .clk(clk),
+      .rd_en(cmt_valid_s1),
+      .rd_addr({chan_s1, entry_s1}),
+      .rd_data(mres_s2),
+      .wr_en(mac_res_valid),
+      .wr_addr(mac_res_tag),
+      .wr_data({mac_res_reason, mac_res_pass, mac_res_fresh})
+  );
+
+  cvy_ram_tp #(
+      .DEPTH(RES_DEPTH),
+      .WIDTH(FIELDS_W)
+  ) u_sent_ram (
+      .clk(clk),
+      .rd_en(cmt_valid_s1),
+      .rd_addr({chan_s1, entry_s1}),
+      .rd_data(fields_s2),
+      .wr_en(sent_valid),
+      .wr_addr(sent_tag),
+      .wr_data(sent_fields)
+  );
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cmt_valid_s2 <= 1'b0;
-      st_valid_s2  <= 1'b0;
+      cmt_valid_s2  <= 1'b0;
+      st_valid_s2   <= 1'b0;
+      read_valid_s2 <= 1'b0;
     end else begin
-      cmt_valid_s2 <= cmt_valid_s1;
-      st_valid_s2  <= st_valid_s1;
+      cmt_valid_s2  <= cmt_valid_s1 && !(replay_s7 && (chan_s1 == kill_chan));
+      st_valid_s2   <= st_valid_s1;
+      read_valid_s2 <= read_valid_s1;
     end
   end
 
   always @(posedge clk) begin
     chan_s2 <= chan_s1;
+    entry_s2 <= entry_s1;
+    end_idx_s2 <= end_idx_s1;
+    read_chan_s2 <= read_chan_s1;
     st_op_s2 <= st_op_s1;
     st_index_s2 <= st_index_s1;
     st_fresh_s2 <= st_fresh_s1;
@@ -447,6 +657,10 @@ module cvy_sta_cmt (
   assign is_pdu_s2 = (key_type_s2 == KEY_TYPE_CAN);
   assign is_frame_s2 = (key_type_s2 == KEY_TYPE_ETH) || (key_type_s2 == KEY_TYPE_UDP);
   assign id_rewrite_s2 = action_s2[ACT_CAN_ID_EN_BIT];
+
+  // a secured PDU was sent to the MAC unit when it hit and its data was stored
+  assign secured_s2 = is_pdu_s2 && (action_s2[ACT_SEC_PROF_LSB+:PROF_W] != {PROF_W{1'b0}});
+  assign requested_s2 = secured_s2 && (hit_s2 != HIT_NONE) && handle_valid_s2;
 
   always @(*) begin
     enq_s2 = {ENQ_W{1'b0}};
@@ -483,20 +697,57 @@ module cvy_sta_cmt (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cmt_valid_s3 <= 1'b0;
-      st_valid_s3  <= 1'b0;
+      cmt_valid_s3  <= 1'b0;
+      st_valid_s3   <= 1'b0;
+      read_valid_s3 <= 1'b0;
     end else begin
-      cmt_valid_s3 <= cmt_valid_s2;
-      st_valid_s3  <= st_valid_s2;
+      cmt_valid_s3  <= cmt_valid_s2 && !(replay_s7 && (chan_s2 == kill_chan));
+      st_valid_s3   <= st_valid_s2;
+      read_valid_s3 <= read_valid_s2;
     end
   end
+
+  always @(posedge clk) begin
+    chan_s3 <= chan_s2;
+    entry_s3 <= entry_s2;
+    end_idx_s3 <= end_idx_s2;
+    read_chan_s3 <= read_chan_s2;
+    requested_s3 <= requested_s2;
+    {mac_reason_s3, mac_pass_s3, cand_s3} <= mres_s2;
+    fresh_bits_s3 <= fields_s2[KEY_IDX_W+DATA_ID_W+WINDOW_W+:FRESH_BITS_W];
+    window_s3 <= fields_s2[KEY_IDX_W+DATA_ID_W+:WINDOW_W];
+    fields_s3 <= fields_s2;
+  end
+
+  // Operands of the commit check, ready before the state read: V - 2^F,
+  // V - window and the masks of the received bits.
+  assign step_s3 = FRESH_ONE << fresh_bits_s3;
+  assign low_mask_s3 = ~(LOW_ONES << fresh_bits_s3);
+
+  cvy_sta_sum #(
+      .CARRY_IN(1)
+  ) u_cand_prev (
+      .clk(clk),
+      .a_s3(cand_s3),
+      .b_s3(~step_s3),
+      .sum_s5(op_cand_prev_s5)
+  );
+
+  cvy_sta_sum #(
+      .CARRY_IN(1)
+  ) u_floor (
+      .clk(clk),
+      .a_s3(cand_s3),
+      .b_s3(~{{(FRESH_W - WINDOW_W) {1'b0}}, window_s3}),
+      .sum_s5(floor_s5)
+  );
 
   // an ethernet frame never goes to a CAN bus
   always @(posedge clk) begin
     hit_s3 <= (hit_s2 != HIT_NONE);
     ingress_reason_s3 <= (pdu_reason_s2 != RSN_NONE) ? pdu_reason_s2 : end_reason_s2;
     dest_s3 <= action_s2[ACT_DEST_LSB+:NUM_PORT] & (is_frame_s2 ? ~CAN_PORTS : {NUM_PORT{1'b1}});
-    secured_s3 <= is_pdu_s2 && (action_s2[ACT_SEC_PROF_LSB+:PROF_W] != {PROF_W{1'b0}});
+    secured_s3 <= secured_s2;
     state_idx_s3 <= action_s2[ACT_STATE_IDX_LSB+:STATE_IDX_W];
     gen_s3 <= action_s2[ACT_GEN_LSB+:GEN_W];
     source_s3 <= key_s2[KEY_SRC_LSB+:PORT_W];
@@ -542,12 +793,27 @@ module cvy_sta_cmt (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cmt_valid_s4 <= 1'b0;
-      st_valid_s4  <= 1'b0;
+      cmt_valid_s4  <= 1'b0;
+      st_valid_s4   <= 1'b0;
+      read_valid_s4 <= 1'b0;
     end else begin
-      cmt_valid_s4 <= cmt_valid_s3;
-      st_valid_s4  <= st_valid_s3;
+      cmt_valid_s4  <= cmt_valid_s3 && !(replay_s7 && (chan_s3 == kill_chan));
+      st_valid_s4   <= st_valid_s3;
+      read_valid_s4 <= read_valid_s3;
     end
+  end
+
+  always @(posedge clk) begin
+    chan_s4 <= chan_s3;
+    entry_s4 <= entry_s3;
+    end_idx_s4 <= end_idx_s3;
+    read_chan_s4 <= read_chan_s3;
+    requested_s4 <= requested_s3;
+    mac_reason_s4 <= mac_reason_s3;
+    mac_pass_s4 <= mac_pass_s3;
+    cand_s4 <= cand_s3;
+    low_mask_s4 <= low_mask_s3;
+    fields_s4 <= fields_s3;
   end
 
   always @(posedge clk) begin
@@ -574,12 +840,27 @@ module cvy_sta_cmt (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cmt_valid_s5 <= 1'b0;
-      st_valid_s5  <= 1'b0;
+      cmt_valid_s5  <= 1'b0;
+      st_valid_s5   <= 1'b0;
+      read_valid_s5 <= 1'b0;
     end else begin
-      cmt_valid_s5 <= cmt_valid_s4;
-      st_valid_s5  <= st_valid_s4;
+      cmt_valid_s5  <= cmt_valid_s4 && !(replay_s7 && (chan_s4 == kill_chan));
+      st_valid_s5   <= st_valid_s4;
+      read_valid_s5 <= read_valid_s4;
     end
+  end
+
+  always @(posedge clk) begin
+    chan_s5 <= chan_s4;
+    entry_s5 <= entry_s4;
+    end_idx_s5 <= end_idx_s4;
+    read_chan_s5 <= read_chan_s4;
+    requested_s5 <= requested_s4;
+    mac_reason_s5 <= mac_reason_s4;
+    mac_pass_s5 <= mac_pass_s4;
+    cand_s5 <= cand_s4;
+    low_mask_s5 <= low_mask_s4;
+    fields_s5 <= fields_s4;
   end
 
   always @(posedge clk) begin
@@ -604,27 +885,57 @@ module cvy_sta_cmt (
     st_time_s5 <= st_time_s4;
   end
 
-  // state operation: the generation and rate check of a hit, or a state command
-  assign clean_s5 = (early_reason_s5 == RSN_NONE) && !dest_empty_s5 && !secured_s5;
+  // State operation: the checks of a hit, a state command or a reference
+  // read. A secured PDU whose MAC unit found it too short or its key
+  // missing goes no further than the generation check.
+  assign mac_reason_ok_s5 = (mac_reason_s5 != RSN_SHORT_SECURED) &&
+      (mac_reason_s5 != RSN_INVALID_KEY);
+  assign sec_clean_s5 = !secured_s5 || (requested_s5 && mac_reason_ok_s5);
+  assign clean_s5 = (early_reason_s5 == RSN_NONE) && !dest_empty_s5 && sec_clean_s5;
 
-  assign op_valid_s5 = (cmt_valid_s5 && hit_s5) || st_valid_s5;
-  assign op_cmd_s5 = st_valid_s5;
+  assign op_valid_s5 = (cmt_valid_s5 && hit_s5) || st_valid_s5 || read_valid_s5;
+  assign op_cmd_s5 = st_valid_s5 || read_valid_s5;
   assign op_code_s5 = st_op_s5;
-  assign op_index_s5 = st_valid_s5 ? st_index_s5 : state_idx_s5;
+  assign op_index_s5 = op_cmd_s5 ? st_index_s5 : state_idx_s5;
   assign op_gen_s5 = gen_s5;
   assign op_fresh_s5 = st_fresh_s5;
   assign op_time_s5 = st_time_s5;
   assign op_rate_s5 = clean_s5 && rate_on_s5 && !over_s5;
 
+  // freshness write of a secured PDU, unless its rate check has already failed
+  assign op_sec_s5 = clean_s5 && secured_s5 && !(rate_on_s5 && over_s5);
+  assign op_mac_pass_s5 = mac_pass_s5;
+  assign op_cand_s5 = cand_s5;
+  assign op_high_mask_s5 = ~{{(FRESH_W - LOW_W) {1'b0}}, low_mask_s5};
+  assign op_low_mask_s5 = low_mask_s5;
+  assign op_floor_s5 = floor_s5[FLOOR_W-1:0];
+  assign unused_floor_bits = ^floor_s5[FRESH_W-1:FLOOR_W];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cmt_valid_s6 <= 1'b0;
-      st_valid_s6  <= 1'b0;
+      cmt_valid_s6  <= 1'b0;
+      st_valid_s6   <= 1'b0;
+      read_valid_s6 <= 1'b0;
     end else begin
-      cmt_valid_s6 <= cmt_valid_s5;
-      st_valid_s6  <= st_valid_s5;
+      cmt_valid_s6  <= cmt_valid_s5 && !(replay_s7 && (chan_s5 == kill_chan));
+      st_valid_s6   <= st_valid_s5;
+      read_valid_s6 <= read_valid_s5;
     end
   end
+
+  always @(posedge clk) begin
+    chan_s6 <= chan_s5;
+    entry_s6 <= entry_s5;
+    end_idx_s6 <= end_idx_s5;
+    read_chan_s6 <= read_chan_s5;
+    requested_s6 <= requested_s5;
+    mac_reason_s6 <= mac_reason_s5;
+    mac_pass_s6 <= mac_pass_s5;
+    fields_s6 <= fields_s5;
+  end
+
+  // a commit cancelled in the modify stage writes the value it read
+  assign op_live_s6 = cmt_valid_s6 && !(replay_s7 && (chan_s6 == kill_chan));
 
   always @(posedge clk) begin
     early_reason_s6 <= early_reason_s5;
@@ -646,12 +957,25 @@ module cvy_sta_cmt (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cmt_valid_s7 <= 1'b0;
-      st_valid_s7  <= 1'b0;
+      cmt_valid_s7  <= 1'b0;
+      st_valid_s7   <= 1'b0;
+      read_valid_s7 <= 1'b0;
     end else begin
-      cmt_valid_s7 <= cmt_valid_s6;
-      st_valid_s7  <= st_valid_s6;
+      cmt_valid_s7  <= op_live_s6;
+      st_valid_s7   <= st_valid_s6;
+      read_valid_s7 <= read_valid_s6;
     end
+  end
+
+  always @(posedge clk) begin
+    chan_s7 <= chan_s6;
+    entry_s7 <= entry_s6;
+    end_idx_s7 <= end_idx_s6;
+    read_chan_s7 <= read_chan_s6;
+    requested_s7 <= requested_s6;
+    mac_reason_s7 <= mac_reason_s6;
+    mac_pass_s7 <= mac_pass_s6;
+    fields_s7 <= fields_s6;
   end
 
   always @(posedge clk) begin
@@ -672,15 +996,26 @@ module cvy_sta_cmt (
     stamp_s7 <= stamp_s6;
   end
 
-  // outcome, in rule order. No MAC unit yet, so a secured PDU fails closed.
+  // Outcome, in rule order. A secured PDU whose data was not stored never
+  // went to the MAC unit and fails closed. A MAC result that does not stand
+  // against the committed freshness is replayed instead of committed.
+  assign mac_reason_ok_s7 = (mac_reason_s7 != RSN_SHORT_SECURED) &&
+      (mac_reason_s7 != RSN_INVALID_KEY);
+
   always @(*) begin
     if (early_reason_s7 != RSN_NONE) begin
       reason_s7 = early_reason_s7;
-    end else if (!gen_ok_s7) begin
-      reason_s7 = RSN_REPLACED;
     end else if (dest_empty_s7) begin
       reason_s7 = RSN_NO_ROUTE;
-    end else if (secured_s7) begin
+    end else if (!gen_ok_s7) begin
+      reason_s7 = RSN_REPLACED;
+    end else if (secured_s7 && !requested_s7) begin
+      reason_s7 = RSN_MAC;
+    end else if (secured_s7 && !mac_reason_ok_s7) begin
+      reason_s7 = mac_reason_s7;
+    end else if (secured_s7 && !fresh_ok_s7) begin
+      reason_s7 = RSN_FRESHNESS;
+    end else if (secured_s7 && !mac_pass_s7) begin
       reason_s7 = RSN_MAC;
     end else if (rate_on_s7 && (over_s7 || !rate_pass_s7)) begin
       reason_s7 = RSN_RATE;
@@ -689,7 +1024,32 @@ module cvy_sta_cmt (
     end
   end
 
+  assign replay_s7 = cmt_valid_s7 && (early_reason_s7 == RSN_NONE) && !dest_empty_s7 &&
+      gen_ok_s7 && requested_s7 && mac_reason_ok_s7 && !stand_s7;
+  assign kill_chan = chan_s7;
   assign accept_s7 = (reason_s7 == RSN_NONE);
+
+  assign replay_valid = replay_s7;
+  assign replay_chan = chan_s7;
+  assign replay_entry = entry_s7;
+  assign replay_end_idx = end_idx_s7;
+  assign replay_ref = value_s7[STATE_FRESH_LSB+:FRESH_W];
+  assign replay_fields = fields_s7;
+  assign retire_valid = cmt_valid_s7 && !replay_s7;
+  assign retire_chan = chan_s7;
+  assign retire_entry = entry_s7;
+  assign retire_accept = accept_s7;
+
+  // reference reads return from the write stage
+  genvar done_chan;
+  generate
+    for (done_chan = 0; done_chan < NUM_CHAN; done_chan = done_chan + 1) begin : g_read_done
+      localparam [CHAN_W-1:0] CHAN_ID = done_chan;
+      assign read_done[done_chan] = read_valid_s7 && (read_chan_s7 == CHAN_ID);
+    end
+  endgenerate
+
+  assign read_fresh = value_s7[STATE_FRESH_LSB+:FRESH_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -712,15 +1072,15 @@ module cvy_sta_cmt (
       sta_st_rd_rate_time <= {RATE_TIME_W{1'b0}};
       sta_st_rd_gen <= {GEN_W{1'b0}};
     end else begin
-      sta_ev_valid <= cmt_valid_s7;
+      sta_ev_valid <= retire_valid;
       sta_ev_accept <= accept_s7;
       sta_ev_reason <= reason_s7;
       sta_ev_source <= source_s7;
       sta_ev_state_idx <= state_idx_s7;
-      sta_ref_valid <= cmt_valid_s7 && handle_valid_s7;
+      sta_ref_valid <= retire_valid && handle_valid_s7;
       sta_ref_handle <= handle_s7;
       sta_ref_count <= accept_s7 ? dest_count_s7 : {PORT_W{1'b0}};
-      sta_out_valid <= cmt_valid_s7 && accept_s7;
+      sta_out_valid <= retire_valid && accept_s7;
       sta_out_dest <= dest_s7;
       sta_out_entry <= enq_s7;
       sta_out_delayed <= delayed_s7;

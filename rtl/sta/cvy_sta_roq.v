@@ -32,7 +32,14 @@ module cvy_sta_roq (
     cmt_pdu_reason,
     cmt_end_reason,
     cmt_end_stamp,
-    cmt_start
+    cmt_start,
+    walk_ptr,
+    waiting,
+    retire,
+    rewind,
+    rewind_entry,
+    rewind_end_idx,
+    head_ptr
 );
 
   `include "cvy_defs.vh"
@@ -82,6 +89,13 @@ module cvy_sta_roq (
   output wire [REASON_W-1:0] cmt_end_reason;
   output wire [STAMP_W-1:0] cmt_end_stamp;
   output wire [START_W-1:0] cmt_start;
+  input wire [PTR_W-1:0] walk_ptr;
+  input wire [DEPTH-1:0] waiting;
+  input wire retire;
+  input wire rewind;
+  input wire [ROQ_IDX_W-1:0] rewind_entry;
+  input wire [ROQ_IDX_W-1:0] rewind_end_idx;
+  output wire [PTR_W-1:0] head_ptr;
 
   // queue pointers, one wrap bit above the index
   reg [PTR_W-1:0] wr_ptr;
@@ -90,6 +104,7 @@ module cvy_sta_roq (
   reg [PTR_W-1:0] pdu_ptr;
   reg [PTR_W-1:0] end_ptr;
   reg [PTR_W-1:0] head;
+  reg [PTR_W-1:0] retire_ptr;
 
   // end records, one per end message that closed at least one entry
   reg [ROQ_IDX_W-1:0] end_wr;
@@ -104,6 +119,10 @@ module cvy_sta_roq (
   wire [PTR_W-1:0] res_count;
   wire [PTR_W-1:0] pdu_count;
   wire [PTR_W-1:0] end_count;
+  wire [PTR_W-1:0] walk_count;
+  wire [IDX_W-1:0] rewind_idx;
+  wire [IDX_W-1:0] rewind_back;
+  wire [IDX_W-1:0] rewind_end_back;
   wire ready_now;
   wire ready_next;
   wire [IDX_W-1:0] head_idx;
@@ -153,14 +172,20 @@ module cvy_sta_roq (
     end
   end
 
-  // room for one more key per cycle, from registered occupancy
-  assign used = wr_ptr - head;
+  // Room for one more key per cycle, from registered occupancy. Entries
+  // count until their outcome, not their grant, because a replay can send
+  // the head back over granted entries.
+  assign used = wr_ptr - retire_ptr;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       room <= 1'b0;
+      retire_ptr <= {PTR_W{1'b0}};
     end else begin
       room <= init_done && (used <= ROOM_LIMIT);
+      if (retire) begin
+        retire_ptr <= retire_ptr + 1'b1;
+      end
     end
   end
 
@@ -186,10 +211,20 @@ module cvy_sta_roq (
   assign res_count = res_ptr - head;
   assign pdu_count = pdu_ptr - head;
   assign end_count = end_ptr - head;
-  assign ready_now = (|res_count) && (|pdu_count) && (|end_count);
-  assign ready_next = (|res_count[PTR_W-1:1]) && (|pdu_count[PTR_W-1:1]) && (|end_count[PTR_W-1:1]);
+  assign walk_count = walk_ptr - head;
   assign head_idx = head[IDX_W-1:0];
   assign head_idx_next = head_idx + 1'b1;
+
+  // an entry is also passed by the MAC request walk and has no request open
+  assign ready_now = (|res_count) && (|pdu_count) && (|end_count) && (|walk_count) &&
+      !waiting[head_idx];
+  assign ready_next = (|res_count[PTR_W-1:1]) && (|pdu_count[PTR_W-1:1]) &&
+      (|end_count[PTR_W-1:1]) && (|walk_count[PTR_W-1:1]) && !waiting[head_idx_next];
+
+  // replay: back to the replayed entry, which is at most a pipeline behind
+  assign rewind_idx = rewind_entry[IDX_W-1:0];
+  assign rewind_back = head_idx - rewind_idx;
+  assign rewind_end_back = end_rd[IDX_W-1:0] - rewind_end_idx[IDX_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -198,7 +233,12 @@ module cvy_sta_roq (
       cmt_ready <= 1'b0;
       head_last <= 1'b0;
     end else begin
-      if (cmt_grant) begin
+      if (rewind) begin
+        head <= head - {{(PTR_W - IDX_W) {1'b0}}, rewind_back};
+        end_rd <= end_rd - {{(ROQ_IDX_W - IDX_W) {1'b0}}, rewind_end_back};
+        cmt_ready <= 1'b0;
+        head_last <= last_of_end[rewind_idx];
+      end else if (cmt_grant) begin
         head <= head + 1'b1;
         if (head_last) begin
           end_rd <= end_rd + 1'b1;
@@ -213,6 +253,7 @@ module cvy_sta_roq (
   end
 
   assign cmt_entry   = head[ROQ_IDX_W-1:0] & IDX_MASK;
+  assign head_ptr    = head;
   assign cmt_end_idx = end_rd & IDX_MASK;
 
   // entry storage
@@ -230,7 +271,7 @@ module cvy_sta_roq (
   );
 
   // read indexes come in at the widest queue's width
-  assign unused_rd_index = ^{cmt_rd_entry, cmt_rd_end_idx};
+  assign unused_rd_index = ^{cmt_rd_entry, cmt_rd_end_idx, rewind_entry, rewind_end_idx};
 
   assign pdu_wdata = {pdu_handle_valid, pdu_handle, pdu_len, pdu_reason};
 

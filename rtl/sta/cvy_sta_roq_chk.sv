@@ -18,7 +18,10 @@ module cvy_sta_roq_chk (
     head,
     end_wr,
     end_rd,
-    end_closes
+    end_closes,
+    retire_ptr,
+    walk_ptr,
+    rewind
 );
 
   `include "cvy_defs.vh"
@@ -48,6 +51,9 @@ module cvy_sta_roq_chk (
   input wire [ROQ_IDX_W-1:0] end_wr;
   input wire [ROQ_IDX_W-1:0] end_rd;
   input wire end_closes;
+  input wire [PTR_W-1:0] retire_ptr;
+  input wire [PTR_W-1:0] walk_ptr;
+  input wire rewind;
 
   // distances from the head, all pointers only move forward
   wire [PTR_W-1:0] used = wr_ptr - head;
@@ -56,6 +62,9 @@ module cvy_sta_roq_chk (
   wire [PTR_W-1:0] completed = pdu_ptr - head;
   wire [PTR_W-1:0] closed = end_ptr - head;
   wire [PTR_W-1:0] records = {1'b0, end_wr - end_rd};
+  wire [PTR_W-1:0] held = wr_ptr - retire_ptr;
+  wire [PTR_W-1:0] granted = head - retire_ptr;
+  wire [PTR_W-1:0] walked = walk_ptr - head;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -78,8 +87,22 @@ module cvy_sta_roq_chk (
 
   // queue invariants
   a_no_overflow :
-  assert property (used <= FULL)
-  else $error("reorder queue holds %0d entries", $sampled(used));
+  assert property (held <= FULL)
+  else $error("reorder queue holds %0d entries", $sampled(held));
+
+  // granted entries wait for their outcome within the commit pipeline
+  a_granted :
+  assert property ((granted <= held) && (granted <= 8))
+  else $error("%0d entries granted without an outcome", $sampled(granted));
+
+  a_walk_order :
+  assert property ((walked <= resolved) && (walked <= completed))
+  else $error("MAC request walk past the lookup results or pdu messages");
+
+  // a PDU turned stale in the cycle of its grant commits on its present result
+  a_grant_walked :
+  assert property (cmt_grant && !rewind |-> (walked != 0))
+  else $error("commit of an entry the MAC request walk has not passed");
 
   a_room_no_keys_before_init :
   assert property (!init_done |-> !room);
@@ -127,5 +150,8 @@ bind cvy_sta_roq cvy_sta_roq_chk #(
     .head(head),
     .end_wr(end_wr),
     .end_rd(end_rd),
-    .end_closes(end_closes)
+    .end_closes(end_closes),
+    .retire_ptr(retire_ptr),
+    .walk_ptr(walk_ptr),
+    .rewind(rewind)
 );

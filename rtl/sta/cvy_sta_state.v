@@ -15,8 +15,18 @@ module cvy_sta_state (
     op_limit_s5,
     op_ceiling_s5,
     op_restart_s5,
+    op_sec_s5,
+    op_mac_pass_s5,
+    op_cand_s5,
+    op_cand_prev_s5,
+    op_high_mask_s5,
+    op_low_mask_s5,
+    op_floor_s5,
+    op_live_s6,
     gen_ok_s7,
     rate_pass_s7,
+    stand_s7,
+    fresh_ok_s7,
     value_s7
 );
 
@@ -25,6 +35,8 @@ module cvy_sta_state (
   localparam [STATE_IDX_W-1:0] LAST_INDEX = NUM_STATE - 1;
   localparam START_W = TIME_W - FRAC_W;
   localparam PROD_W = LEN_W + RATE_COST_W;
+  localparam LOW_W = 32;
+  localparam FLOOR_W = WINDOW_W + 2;
 
   input wire clk;
   input wire rst_n;
@@ -42,8 +54,18 @@ module cvy_sta_state (
   input wire [RATE_TIME_W-1:0] op_limit_s5;
   input wire [RATE_TIME_W-1:0] op_ceiling_s5;
   input wire [RATE_TIME_W-1:0] op_restart_s5;
+  input wire op_sec_s5;
+  input wire op_mac_pass_s5;
+  input wire [FRESH_W-1:0] op_cand_s5;
+  input wire [FRESH_W-1:0] op_cand_prev_s5;
+  input wire [FRESH_W-1:0] op_high_mask_s5;
+  input wire [LOW_W-1:0] op_low_mask_s5;
+  input wire [FLOOR_W-1:0] op_floor_s5;
+  input wire op_live_s6;
   output reg gen_ok_s7;
   output reg rate_pass_s7;
+  output reg stand_s7;
+  output reg fresh_ok_s7;
   output reg [STATE_W-1:0] value_s7;
 
   reg [STATE_IDX_W-1:0] sweep_index;
@@ -60,6 +82,14 @@ module cvy_sta_state (
   reg [RATE_TIME_W-1:0] limit_s6;
   reg [RATE_TIME_W-1:0] ceiling_s6;
   reg [RATE_TIME_W-1:0] restart_s6;
+  reg sec_s6;
+  reg mac_pass_s6;
+  reg [FRESH_W-1:0] cand_s6;
+  reg [FRESH_W-1:0] cand_prev_s6;
+  reg [FRESH_W-1:0] high_mask_s6;
+  reg [LOW_W-1:0] low_mask_s6;
+  reg [LOW_W-1:0] cand_bits_s6;
+  reg [FLOOR_W-1:0] floor_s6;
   reg forward_s7_s6;
   reg forward_s8_s6;
 
@@ -83,6 +113,15 @@ module cvy_sta_state (
   wire [RATE_TIME_W-1:0] advance_s6;
   wire [RATE_TIME_W-1:0] rate_next_s6;
   wire rate_write_s6;
+  wire [FRESH_W-1:0] stored_fresh_s6;
+  wire same_high_s6;
+  wire prev_high_s6;
+  wire bits_below_s6;
+  wire stand_s6;
+  wire [FLOOR_W-1:0] above_floor_s6;
+  wire fresh_ok_s6;
+  wire sec_ok_s6;
+  wire fresh_write_s6;
   reg [STATE_W-1:0] next_s6;
   wire ram_wr_en;
   wire [STATE_IDX_W-1:0] ram_wr_addr;
@@ -127,6 +166,14 @@ module cvy_sta_state (
     limit_s6 <= op_limit_s5;
     ceiling_s6 <= op_ceiling_s5;
     restart_s6 <= op_restart_s5;
+    sec_s6 <= op_valid_s5 && !op_cmd_s5 && op_sec_s5;
+    mac_pass_s6 <= op_mac_pass_s5;
+    cand_s6 <= op_cand_s5;
+    cand_prev_s6 <= op_cand_prev_s5;
+    high_mask_s6 <= op_high_mask_s5;
+    low_mask_s6 <= op_low_mask_s5;
+    cand_bits_s6 <= op_cand_s5[LOW_W-1:0] & op_low_mask_s5;
+    floor_s6 <= op_floor_s5;
   end
 
   // modify stage
@@ -146,7 +193,24 @@ module cvy_sta_state (
 
   assign advance_s6 = stored_s6 + {{(RATE_TIME_W - PROD_W) {1'b0}}, cost_s6};
   assign rate_next_s6 = (idle_s6 || late_s6) ? restart_s6 : advance_s6;
-  assign rate_write_s6 = rate_s6 && gen_ok_s6 && pass_s6;
+
+  // The MAC result stands when V - 2^F <= L < V. The bits of L above F then
+  // equal those of V when L's low bits are below the received bits, and
+  // those of V - 2^F otherwise.
+  assign stored_fresh_s6 = current_s6[STATE_FRESH_LSB+:FRESH_W];
+  assign same_high_s6 = ~|((stored_fresh_s6 ^ cand_s6) & high_mask_s6);
+  assign prev_high_s6 = ~|((stored_fresh_s6 ^ cand_prev_s6) & high_mask_s6);
+  assign bits_below_s6 = (stored_fresh_s6[LOW_W-1:0] & low_mask_s6) < cand_bits_s6;
+  assign stand_s6 = bits_below_s6 ? same_high_s6 : prev_high_s6;
+
+  // Once the result stands, V - L is at most 2^32, so the window check is
+  // the sign of L - (V - window) over the low 34 bits.
+  assign above_floor_s6 = stored_fresh_s6[FLOOR_W-1:0] - floor_s6;
+  assign fresh_ok_s6 = !above_floor_s6[FLOOR_W-1];
+
+  assign sec_ok_s6 = !sec_s6 || (stand_s6 && fresh_ok_s6 && mac_pass_s6);
+  assign rate_write_s6 = rate_s6 && gen_ok_s6 && pass_s6 && sec_ok_s6 && op_live_s6;
+  assign fresh_write_s6 = sec_s6 && gen_ok_s6 && sec_ok_s6 && (!rate_s6 || pass_s6) && op_live_s6;
 
   always @(*) begin
     next_s6 = current_s6;
@@ -154,8 +218,13 @@ module cvy_sta_state (
       next_s6[STATE_FRESH_LSB+:FRESH_W] = fresh_s6;
       next_s6[STATE_TIME_LSB+:RATE_TIME_W] = time_s6;
       next_s6[STATE_GEN_LSB+:GEN_W] = current_gen_s6 + 1'b1;
-    end else if (rate_write_s6) begin
-      next_s6[STATE_TIME_LSB+:RATE_TIME_W] = rate_next_s6;
+    end else begin
+      if (rate_write_s6) begin
+        next_s6[STATE_TIME_LSB+:RATE_TIME_W] = rate_next_s6;
+      end
+      if (fresh_write_s6) begin
+        next_s6[STATE_FRESH_LSB+:FRESH_W] = cand_s6;
+      end
     end
   end
 
@@ -172,6 +241,8 @@ module cvy_sta_state (
     value_s7 <= next_s6;
     gen_ok_s7 <= gen_ok_s6;
     rate_pass_s7 <= pass_s6;
+    stand_s7 <= stand_s6;
+    fresh_ok_s7 <= fresh_ok_s6;
     value_s8 <= value_s7;
   end
 

@@ -9,6 +9,12 @@ module cvy_sta_state_chk (
     rate_s6,
     pass_s6,
     gen_ok_s6,
+    sec_s6,
+    stand_s6,
+    cand_s6,
+    low_mask_s6,
+    rate_write_s6,
+    fresh_write_s6,
     cost_s6,
     restart_s6,
     current_s6,
@@ -21,6 +27,7 @@ module cvy_sta_state_chk (
   `include "cvy_defs.vh"
 
   localparam PROD_W = LEN_W + RATE_COST_W;
+  localparam LOW_W = 32;
 
   input wire clk;
   input wire rst_n;
@@ -32,6 +39,12 @@ module cvy_sta_state_chk (
   input wire rate_s6;
   input wire pass_s6;
   input wire gen_ok_s6;
+  input wire sec_s6;
+  input wire stand_s6;
+  input wire [FRESH_W-1:0] cand_s6;
+  input wire [LOW_W-1:0] low_mask_s6;
+  input wire rate_write_s6;
+  input wire fresh_write_s6;
   input wire [PROD_W-1:0] cost_s6;
   input wire [RATE_TIME_W-1:0] restart_s6;
   input wire [STATE_W-1:0] current_s6;
@@ -49,7 +62,14 @@ module cvy_sta_state_chk (
   wire [RATE_TIME_W-1:0] time_before = current_s6[STATE_TIME_LSB+:RATE_TIME_W];
   wire [RATE_TIME_W-1:0] time_after = next_s6[STATE_TIME_LSB+:RATE_TIME_W];
   wire [RATE_TIME_W-1:0] time_step = time_after - time_before;
-  wire rate_write = valid_s6 && !init_s6 && rate_s6 && gen_ok_s6 && pass_s6;
+  wire rate_write = valid_s6 && !init_s6 && rate_write_s6;
+  wire fresh_write = valid_s6 && !init_s6 && fresh_write_s6;
+
+  // the stand check in another form: V - 1 - L modulo 2^64 is below 2^F
+  wire [FRESH_W-1:0] stored_fresh = current_s6[STATE_FRESH_LSB+:FRESH_W];
+  wire [FRESH_W-1:0] below_cand = cand_s6 - stored_fresh - 1'b1;
+  wire stand_ref = (below_cand <= {{(FRESH_W - LOW_W) {1'b0}}, low_mask_s6});
+  wire [FRESH_W-1:0] fresh_step = cand_s6 - stored_fresh;
 
   always @(posedge clk) begin
     if (!init_done && ram_wr_en) begin
@@ -90,6 +110,9 @@ module cvy_sta_state_chk (
                    ram_wr_data == {STATE_W{1'b0}});
 
   // only an init and a passing rate check move the rate time
+  a_rate_write_checked :
+  assert property (rate_write |-> rate_s6 && gen_ok_s6 && pass_s6);
+
   a_time_kept :
   assert property (valid_s6 && !init_s6 && !rate_write |-> time_after == time_before)
   else $error("rate time of state %0d changed without a pass", $sampled(index_s6));
@@ -101,9 +124,51 @@ module cvy_sta_state_chk (
   else $error("rate time of state %0d stepped by %h", $sampled(index_s6), $sampled(time_step));
 
   a_rest_kept :
-  assert property (valid_s6 && !init_s6 |-> next_s6[STATE_FRESH_LSB+:FRESH_W] ==
-                   current_s6[STATE_FRESH_LSB+:FRESH_W] &&
-                   next_s6[STATE_GEN_LSB+:GEN_W] == current_s6[STATE_GEN_LSB+:GEN_W]);
+  assert property (valid_s6 && !init_s6 |-> next_s6[STATE_GEN_LSB+:GEN_W] ==
+                   current_s6[STATE_GEN_LSB+:GEN_W]);
+
+  // freshness moves only to a candidate that stands, and only forward
+  a_fresh_kept :
+  assert property (valid_s6 && !init_s6 && !fresh_write |-> next_s6[STATE_FRESH_LSB+:FRESH_W] ==
+                   stored_fresh)
+  else $error("freshness of state %0d changed without an accept", $sampled(index_s6));
+
+  a_fresh_write :
+  assert property (fresh_write |-> sec_s6 && gen_ok_s6 && stand_s6 &&
+                   next_s6[STATE_FRESH_LSB+:FRESH_W] == cand_s6 &&
+                   fresh_step != {FRESH_W{1'b0}} && fresh_step <= (64'd1 << LOW_W))
+  else
+    $error(
+        "freshness of state %0d written to %h from %h",
+        $sampled(
+            index_s6
+        ),
+        $sampled(
+            cand_s6
+        ),
+        $sampled(
+            stored_fresh
+        )
+    );
+
+  a_stand :
+  assert property (valid_s6 && sec_s6 |-> stand_s6 == stand_ref)
+  else
+    $error(
+        "stand check of state %0d is %0d for L %h, V %h",
+        $sampled(
+            index_s6
+        ),
+        $sampled(
+            stand_s6
+        ),
+        $sampled(
+            stored_fresh
+        ),
+        $sampled(
+            cand_s6
+        )
+    );
 
 endmodule
 
@@ -118,6 +183,12 @@ bind cvy_sta_state cvy_sta_state_chk u_cvy_sta_state_chk (
     .rate_s6(rate_s6),
     .pass_s6(pass_s6),
     .gen_ok_s6(gen_ok_s6),
+    .sec_s6(sec_s6),
+    .stand_s6(stand_s6),
+    .cand_s6(cand_s6),
+    .low_mask_s6(low_mask_s6),
+    .rate_write_s6(rate_write_s6),
+    .fresh_write_s6(fresh_write_s6),
     .cost_s6(cost_s6),
     .restart_s6(restart_s6),
     .current_s6(current_s6),

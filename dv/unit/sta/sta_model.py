@@ -33,10 +33,13 @@ RSN_NONE = 0
 RSN_NO_ROUTE = 1
 RSN_RATE = 2
 RSN_MAC = 3
+RSN_FRESHNESS = 4
 RSN_REPLACED = 5
 RSN_RX_ERROR = 6
 RSN_TUN_FORMAT = 7
 RSN_LENGTH = 8
+RSN_SHORT_SECURED = 9
+RSN_INVALID_KEY = 10
 RSN_BUF_FULL = 11
 RSN_ROQ_FULL = 12
 
@@ -44,6 +47,11 @@ NUM_STATE = 4184
 STATE_IDX_W = 13
 GEN_W = 4
 FRESH_W = 64
+FRESH_MASK = (1 << FRESH_W) - 1
+MAC_LEN_W = 5
+FRESH_LEN_W = 3
+FRESH_BITS_W = 6
+WINDOW_W = 32
 TIME_W = 64
 
 ST_OP_INIT = 1
@@ -144,6 +152,36 @@ class Profile:
 
 
 @dataclass
+class SecProfile:
+    """Security profile as the unit receives it, already limited to range."""
+
+    mac_len: int = 3
+    fresh_len: int = 0
+    fresh_bits: int = 0
+    window: int = 0
+
+
+@dataclass
+class SecPdu:
+    """What the sender put into a secured PDU: its full freshness value and
+    whether the MAC bytes were damaged on the way."""
+
+    value: int
+    damaged: bool = False
+
+
+def candidate(reference, received, fresh_bits):
+    """Smallest value above the reference whose low bits are the received bits."""
+    span = 1 << fresh_bits
+    step = (received - (reference + 1)) % span
+    return (reference + 1 + step) & FRESH_MASK
+
+
+def received_bits(value, fresh_bits):
+    return value & ((1 << fresh_bits) - 1)
+
+
+@dataclass
 class RateResult:
     passed: bool
     stored: int
@@ -207,6 +245,9 @@ class Entry:
     hit: int = None
     action: int = None
     last_input: int = 0  # cycle of the latest of its messages and result
+    sec: SecPdu = None  # sender's freshness and MAC state of a secured PDU
+    mac_requests: int = 0
+    mac_results: int = 0
 
     def complete(self):
         return self.pdu is not None and self.end is not None and self.hit is not None
@@ -225,6 +266,7 @@ class Outcome:
     stamp: int = 0
     ref: tuple = None  # (handle, count) when a handle was stored
     rate: RateResult = None  # when the rate check ran
+    fresh: int = None  # candidate of a secured PDU that reached the freshness check
 
 
 @dataclass
@@ -243,6 +285,13 @@ class StateModel:
     def gen(self, index):
         return self.get(index)[2]
 
+    def fresh(self, index):
+        return self.get(index)[0]
+
+    def set_fresh(self, index, value):
+        _, rate_time_value, gen = self.get(index)
+        self.rows[index] = (value, rate_time_value, gen)
+
     def time(self, index):
         return self.get(index)[1]
 
@@ -256,10 +305,16 @@ def ingress_reason(entry):
     return pdu_reason if pdu_reason != RSN_NONE else entry.end[0]
 
 
-def commit(entry, state, profiles):
+def is_secured(entry):
+    action = unpack(entry.action, ACTION_FIELDS)
+    return key_type(entry.key) == TYPE_CAN and action["sec_prof"] != 0
+
+
+def commit(entry, state, profiles, sec_profiles=None, keys_loaded=None):
     """Outcome of one entry at its commit, against the route state as it is then.
 
-    The route's rate time is updated when the entry passes its rate check.
+    The checks run in the order of the specification. An accepted entry
+    writes its rate time and, when secured, its freshness.
     """
     handle_valid, handle, length, _ = entry.pdu
     action = unpack(entry.action, ACTION_FIELDS)
@@ -275,21 +330,39 @@ def commit(entry, state, profiles):
     reason = ingress_reason(entry)
     if reason == RSN_NONE and not hit:
         reason = RSN_NO_ROUTE
-    if reason == RSN_NONE and action["gen"] != state.gen(action["state_idx"]):
-        reason = RSN_REPLACED
     if reason == RSN_NONE and dest == 0:
         reason = RSN_NO_ROUTE
-    if reason == RSN_NONE and ktype == TYPE_CAN and action["sec_prof"] != 0:
-        reason = RSN_MAC
+    if reason == RSN_NONE and action["gen"] != state.gen(action["state_idx"]):
+        reason = RSN_REPLACED
+    index = action["state_idx"]
+    fresh = None
+    if reason == RSN_NONE and is_secured(entry):
+        # a PDU whose data was not stored cannot be verified and fails closed
+        sec = sec_profiles[action["sec_prof"]]
+        if not handle_valid:
+            reason = RSN_MAC
+        elif length < sec.fresh_len + sec.mac_len:
+            reason = RSN_SHORT_SECURED
+        elif action["key_idx"] not in keys_loaded:
+            reason = RSN_INVALID_KEY
+        else:
+            committed = state.fresh(index)
+            fresh = candidate(committed, received_bits(entry.sec.value, sec.fresh_bits),
+                              sec.fresh_bits)
+            if (fresh - committed) & FRESH_MASK > sec.window:
+                reason = RSN_FRESHNESS
+            elif fresh != entry.sec.value or entry.sec.damaged:
+                reason = RSN_MAC
     rate = None
     if reason == RSN_NONE:
-        index = action["state_idx"]
         rate = rate_check(profiles[action["rate_prof"]], length, entry.start, state.time(index))
         if rate.passed:
             state.set_time(index, rate.stored)
         else:
             reason = RSN_RATE
     accept = reason == RSN_NONE
+    if accept and fresh is not None:
+        state.set_fresh(index, fresh)
 
     if action["can_id_en"]:
         ide, ident = action["can_ide"], action["can_id"]
@@ -325,4 +398,5 @@ def commit(entry, state, profiles):
         stamp=entry.end[1],
         ref=ref,
         rate=rate,
+        fresh=fresh,
     )

@@ -11,12 +11,16 @@ from sta_model import (
     CELL_IDX_W,
     CHAN_CAN,
     ENQ_FIELDS,
+    FRESH_BITS_W,
+    FRESH_LEN_W,
+    FRESH_MASK,
     HIT_DEFAULT,
     HIT_EXACT,
     HIT_NONE,
     HIT_TERN,
     KEY_W,
     LEN_W,
+    MAC_LEN_W,
     NUM_CAN,
     NUM_CHAN,
     NUM_PROF,
@@ -32,6 +36,8 @@ from sta_model import (
     ROQ_DEPTH,
     ROQ_IDX_W,
     RSN_BUF_FULL,
+    RSN_FRESHNESS,
+    RSN_INVALID_KEY,
     RSN_LENGTH,
     RSN_MAC,
     RSN_NO_ROUTE,
@@ -40,6 +46,7 @@ from sta_model import (
     RSN_REPLACED,
     RSN_ROQ_FULL,
     RSN_RX_ERROR,
+    RSN_SHORT_SECURED,
     RSN_TUN_FORMAT,
     ST_OP_INIT,
     ST_OP_READ,
@@ -47,15 +54,21 @@ from sta_model import (
     TYPE_CAN,
     TYPE_ETH,
     TYPE_UDP,
+    WINDOW_W,
     Entry,
     Profile,
+    SecPdu,
+    SecProfile,
     StateModel,
+    candidate,
     channel_of_source,
     commit,
+    is_secured,
     make_key,
     pack,
     rate_cost,
     rate_time,
+    received_bits,
     unpack,
 )
 
@@ -96,7 +109,11 @@ class Channel:
 
 @dataclass
 class Scripted:
-    """An entry sent whole in one cycle, with a chosen lookup result."""
+    """An entry sent whole in one cycle, with a chosen lookup result.
+
+    An entry with close False leaves its frame open for the next one, and a
+    spec without a key only sends the end message of the open frame.
+    """
 
     key: int
     start: int
@@ -104,6 +121,183 @@ class Scripted:
     end: tuple
     hit: int
     action: int
+    sec: SecPdu = None
+    close: bool = True
+
+
+class MacUnit:
+    """Port behaviour of the MAC unit.
+
+    Each channel has a number of lanes, taken by a request and freed by its
+    result, so room falls only through requests. The candidate comes a few
+    cycles after the request and never after the result, and results come
+    after a random latency, in any order, at most one of each per cycle.
+    """
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.lanes = [4] * NUM_CHAN
+        self.busy = [0] * NUM_CHAN
+        self.latency = (12, 150)
+        self.cand_delay = (3, 16)
+        self.open = {}
+        self.cands = []
+        self.results = []
+        self.room = 0
+        self.seq = 0
+        self.last_seq = -1
+        self.requests = 0
+        self.replays = 0
+        self.early_replays = 0
+        self.out_of_order = 0
+        self.room_waits = 0
+        self.unusable = 0
+
+    def drive_room(self):
+        room = 0
+        for chan in range(NUM_CHAN):
+            if self.busy[chan] < self.lanes[chan]:
+                room |= 1 << chan
+        self.room = room
+        self.bench.dut.mac_req_room.value = room
+
+    def accept(self):
+        bench = self.bench
+        dut = bench.dut
+        chan = int(dut.sta_mac_req_chan.value)
+        tag = int(dut.sta_mac_req_tag.value)
+        replay = int(dut.sta_mac_req_replay.value)
+        if chan >= NUM_CHAN or tag >> ROQ_IDX_W != chan:
+            bench.error(f"MAC request on channel {chan} with tag {tag:#x}")
+            return
+        if not (self.room >> chan) & 1:
+            bench.error(f"MAC request on channel {chan} without room")
+        if tag in self.open:
+            bench.error(f"second MAC request for tag {tag:#x} while one is open")
+            return
+        index = tag & ((1 << ROQ_IDX_W) - 1)
+        entry = next((e for e in bench.chans[chan].pending if e.index == index), None)
+        if entry is None or entry.hit is None or entry.pdu is None or not is_secured(entry):
+            bench.error(f"MAC request for channel {chan} entry {index}, not a secured PDU")
+            return
+        action = unpack(entry.action, ACTION_FIELDS)
+        sec = bench.sec_profiles[action["sec_prof"]]
+        seen = {
+            "handle": int(dut.sta_mac_req_handle.value),
+            "len": int(dut.sta_mac_req_len.value),
+            "mac_len": int(dut.sta_mac_req_mac_len.value),
+            "fresh_len": int(dut.sta_mac_req_fresh_len.value),
+            "fresh_bits": int(dut.sta_mac_req_fresh_bits.value),
+            "window": int(dut.sta_mac_req_window.value),
+            "key_idx": int(dut.sta_mac_req_key_idx.value),
+            "data_id": int(dut.sta_mac_req_data_id.value),
+        }
+        want = {
+            "handle": entry.pdu[1],
+            "len": entry.pdu[2],
+            "mac_len": sec.mac_len,
+            "fresh_len": sec.fresh_len,
+            "fresh_bits": sec.fresh_bits,
+            "window": sec.window,
+            "key_idx": action["key_idx"],
+            "data_id": action["data_id"],
+        }
+        if seen != want:
+            bench.error(f"channel {chan} entry {index}: MAC request {seen}, expected {want}")
+        if replay != (entry.mac_requests > 0):
+            bench.error(f"channel {chan} entry {index}: replay bit {replay} on request "
+                        f"{entry.mac_requests + 1}")
+        entry.mac_requests += 1
+        self.requests += 1
+        self.replays += replay
+        # a replay for an entry behind the oldest one of its channel is a re-prediction
+        self.early_replays += replay and entry is not bench.chans[chan].pending[0]
+        self.busy[chan] += 1
+
+        ref = int(dut.sta_mac_req_ref.value)
+        bits = sec.fresh_bits
+        fresh = candidate(ref, received_bits(entry.sec.value, bits), bits)
+        short = entry.pdu[2] < sec.fresh_len + sec.mac_len
+        invalid = action["key_idx"] not in bench.keys_loaded
+        in_window = (fresh - ref) & FRESH_MASK <= sec.window
+        passed = not short and not invalid and fresh == entry.sec.value and not entry.sec.damaged
+        if short:
+            reason = RSN_SHORT_SECURED
+        elif invalid:
+            reason = RSN_INVALID_KEY
+        elif not in_window:
+            reason = RSN_FRESHNESS
+        elif not passed:
+            reason = RSN_MAC
+        else:
+            reason = RSN_NONE
+        use = not short and not invalid and in_window
+        self.unusable += not use
+        latency = random.randint(*self.latency)
+        record = {
+            "tag": tag,
+            "chan": chan,
+            "entry": entry,
+            "replay": replay,
+            "ref": ref,
+            "fresh": fresh,
+            "use": use,
+            "pass": passed,
+            "reason": reason,
+            "seq": self.seq,
+            "cand_sent": False,
+            "due": bench.cycle + latency,
+        }
+        self.seq += 1
+        self.open[tag] = record
+        cand_due = bench.cycle + min(latency, random.randint(*self.cand_delay))
+        self.cands.append((cand_due, record))
+        self.results.append(record)
+
+    def step(self):
+        bench = self.bench
+        dut = bench.dut
+        # room for the coming edge, where the visible request is taken
+        self.drive_room()
+        if int(dut.sta_mac_req_valid.value):
+            self.accept()
+        if self.room != (1 << NUM_CHAN) - 1:
+            self.room_waits += 1
+
+        dut.mac_cand_valid.value = 0
+        due = [item for item in self.cands if item[0] <= bench.cycle]
+        if due:
+            item = min(due, key=lambda pair: pair[0])
+            self.cands.remove(item)
+            record = item[1]
+            record["cand_sent"] = True
+            dut.mac_cand_valid.value = 1
+            dut.mac_cand_chan.value = record["chan"]
+            dut.mac_cand_tag.value = record["tag"]
+            dut.mac_cand_fresh.value = record["fresh"]
+            dut.mac_cand_use.value = int(record["use"])
+
+        dut.mac_res_valid.value = 0
+        ready = [r for r in self.results if r["due"] <= bench.cycle and r["cand_sent"]]
+        if ready:
+            record = random.choice(ready)
+            self.results.remove(record)
+            del self.open[record["tag"]]
+            if record["seq"] < self.last_seq:
+                self.out_of_order += 1
+            self.last_seq = max(self.last_seq, record["seq"])
+            entry = record["entry"]
+            entry.mac_results += 1
+            entry.last_input = max(entry.last_input, bench.cycle)
+            self.busy[record["chan"]] -= 1
+            dut.mac_res_valid.value = 1
+            dut.mac_res_chan.value = record["chan"]
+            dut.mac_res_tag.value = record["tag"]
+            dut.mac_res_replay.value = record["replay"]
+            dut.mac_res_pass.value = int(record["pass"])
+            dut.mac_res_reason.value = record["reason"]
+            dut.mac_res_fresh.value = record["fresh"]
+            dut.mac_res_ref.value = record["ref"]
 
 
 class Command:
@@ -156,6 +350,65 @@ class StaBench:
         self.rate_kinds = {}
         self.outcomes = []
         self.last_read = None
+        self.mac = MacUnit(self)
+        self.sec_profiles = [SecProfile() for _ in range(NUM_PROF)]
+        self.keys_loaded = set(range(64))
+        self.sender = {}
+        self.sender_kinds = (0.6, 0.12, 0.05, 0.1)
+        self.fresh_checked = 0
+        self.pdu_len_fn = lambda: random.randrange(1 << LEN_W)
+
+    def set_sec_profile(self, index, profile):
+        self.sec_profiles[index] = profile
+        fields = [
+            ("cfg_sec_mac_len", "mac_len", MAC_LEN_W),
+            ("cfg_sec_fresh_len", "fresh_len", FRESH_LEN_W),
+            ("cfg_sec_fresh_bits", "fresh_bits", FRESH_BITS_W),
+            ("cfg_sec_window", "window", WINDOW_W),
+        ]
+        for port, name, width in fields:
+            word = 0
+            for prof, value in enumerate(self.sec_profiles):
+                word |= getattr(value, name) << (prof * width)
+            getattr(self.dut, port).value = word
+
+    def random_sec_profiles(self):
+        for prof in range(1, NUM_PROF):
+            fresh_len = random.randrange(5)
+            window = random.choice([1, 2, 3, 16, 200, (1 << 32) - 1, random.getrandbits(32)])
+            self.set_sec_profile(
+                prof,
+                SecProfile(
+                    mac_len=random.randint(3, 16),
+                    fresh_len=fresh_len,
+                    fresh_bits=random.randint(0, 8 * fresh_len),
+                    window=window,
+                ),
+            )
+
+    def sender_pdu(self, state_idx, prof):
+        """Next PDU of a route's sender: the next value mostly, sometimes a
+        skip, a value beyond the window, a damaged MAC or an old value."""
+        sec = self.sec_profiles[prof]
+        base = self.sender.get(state_idx, self.state.fresh(state_idx))
+        nxt, skip, far, damaged = self.sender_kinds
+        roll = random.random()
+        if roll < nxt:
+            value = (base + 1) & FRESH_MASK
+            self.sender[state_idx] = value
+            return SecPdu(value)
+        roll -= nxt
+        if roll < skip:
+            value = (base + random.randint(2, max(2, min(sec.window, 1 << 20)))) & FRESH_MASK
+            self.sender[state_idx] = value
+            return SecPdu(value)
+        roll -= skip
+        if roll < far:
+            return SecPdu((base + sec.window + random.randint(1, 50)) & FRESH_MASK)
+        roll -= far
+        if roll < damaged:
+            return SecPdu((base + 1) & FRESH_MASK, damaged=True)
+        return SecPdu((base - random.randint(0, 3)) & FRESH_MASK)
 
     def set_profile(self, index, profile):
         self.profiles[index] = profile
@@ -186,11 +439,10 @@ class StaBench:
             return make_key(TYPE_CAN, source, random.getrandbits(34))
         return make_key(kind, source, (random.getrandbits(12) << 16) | random.getrandbits(16))
 
-    @staticmethod
-    def random_pdu():
+    def random_pdu(self):
         roll = random.random()
         handle = random.getrandbits(CELL_IDX_W)
-        length = random.randrange(1 << LEN_W)
+        length = self.pdu_len_fn()
         if roll < 0.85:
             return (1, handle, length, RSN_NONE)
         if roll < 0.90:
@@ -241,12 +493,22 @@ class StaBench:
             chan = ch.chan
             traffic = ch.traffic
             if ch.script:
-                if (room >> chan) & 1 and not ch.no_pdu and not ch.open:
-                    spec = ch.script.popleft()
+                spec = ch.script[0]
+                if spec.key is None and not ch.no_pdu:
+                    ch.script.popleft()
+                    for entry in ch.open:
+                        entry.end = spec.end
+                        entry.last_input = max(entry.last_input, self.cycle)
+                    ch.open = []
+                    end_valid |= 1 << chan
+                    end_reason |= spec.end[0] << (chan * REASON_W)
+                    end_stamp |= spec.end[1] << (chan * STAMP_W)
+                elif spec.key is not None and (room >> chan) & 1 and not ch.no_pdu:
+                    ch.script.popleft()
                     entry = Entry(chan=chan, index=ch.allocated % ch.depth, key=spec.key)
                     entry.start = spec.start
                     entry.pdu = spec.pdu
-                    entry.end = spec.end
+                    entry.sec = spec.sec
                     entry.preset = (spec.hit, spec.action)
                     entry.last_input = self.cycle
                     ch.allocated += 1
@@ -261,9 +523,16 @@ class StaBench:
                     pdu_handle |= handle << (chan * CELL_IDX_W)
                     pdu_len |= length << (chan * LEN_W)
                     pdu_reason |= reason << (chan * REASON_W)
-                    end_valid |= 1 << chan
-                    end_reason |= spec.end[0] << (chan * REASON_W)
-                    end_stamp |= spec.end[1] << (chan * STAMP_W)
+                    if spec.close:
+                        for other in ch.open + [entry]:
+                            other.end = spec.end
+                            other.last_input = max(other.last_input, self.cycle)
+                        ch.open = []
+                        end_valid |= 1 << chan
+                        end_reason |= spec.end[0] << (chan * REASON_W)
+                        end_stamp |= spec.end[1] << (chan * STAMP_W)
+                    else:
+                        ch.open.append(entry)
                 continue
             atomic = (
                 not ch.no_pdu
@@ -358,6 +627,9 @@ class StaBench:
             if preset is None:
                 entry.hit = self.random_hit()
                 entry.action = self.random_action()
+                if is_secured(entry):
+                    action = unpack(entry.action, ACTION_FIELDS)
+                    entry.sec = self.sender_pdu(action["state_idx"], action["sec_prof"])
             else:
                 entry.hit, entry.action = preset
             entry.last_input = max(entry.last_input, self.cycle)
@@ -433,7 +705,9 @@ class StaBench:
                 f"channel {chan} entry {entry.index} committed {self.cycle - entry.last_input} "
                 "cycles after its last input"
             )
-        expected = commit(entry, self.state, self.profiles)
+        if entry.mac_requests != entry.mac_results:
+            self.error(f"channel {chan} entry {entry.index} committed with a MAC request open")
+        expected = commit(entry, self.state, self.profiles, self.sec_profiles, self.keys_loaded)
         self.commits += 1
         self.accepts += expected.accept
         self.reasons[expected.reason] = self.reasons.get(expected.reason, 0) + 1
@@ -503,6 +777,7 @@ class StaBench:
         cmd = self.st_issued.popleft()
         if cmd.op == ST_OP_INIT:
             self.state.init(cmd.index, cmd.fresh, cmd.rate_time)
+            self.sender[cmd.index] = cmd.fresh
             self.st_inits += 1
             self.recent_slots.append(("init", cmd.index))
         else:
@@ -513,6 +788,7 @@ class StaBench:
             )
             want = self.state.get(cmd.index)
             self.last_read = seen
+            self.fresh_checked += 1
             if seen != want:
                 self.error(f"state read of {cmd.index}: {seen}, expected {want}")
             self.st_reads += 1
@@ -530,6 +806,7 @@ class StaBench:
             self.drive_ingress(room)
             self.drive_lookup()
             self.drive_state()
+            self.mac.step()
 
     def set_traffic(self, chans, **rates):
         for chan in chans:
@@ -541,6 +818,7 @@ class StaBench:
         return (
             all(not ch.pending and not ch.script for ch in self.chans)
             and not self.responses
+            and not self.mac.open
             and not self.st_issued
             and self.st_current is None
         )
@@ -566,7 +844,9 @@ class StaBench:
             "cycles %d, commits %d, accepted %d, reasons %s, state reads %d, inits %d, "
             "lookup stalls %d, longest commit run %d, longest slot run %d, "
             "back-to-back same state %d, init then commit at distance 1..3 %s, "
-            "rate checks by mode and kind %s",
+            "rate checks by mode and kind %s, MAC requests %d, replays %d, "
+            "re-predictions behind the oldest entry %d, results out of order %d, "
+            "cycles with a channel out of room %d, unusable candidates %d",
             self.cycle,
             self.commits,
             self.accepts,
@@ -579,6 +859,12 @@ class StaBench:
             self.same_state_back_to_back,
             self.init_then_commit,
             dict(sorted(self.rate_kinds.items())),
+            self.mac.requests,
+            self.mac.replays,
+            self.mac.early_replays,
+            self.mac.out_of_order,
+            self.mac.room_waits,
+            self.mac.unusable,
         )
         assert not self.errors, f"{len(self.errors)} errors, first: {self.errors[0]}"
 
@@ -611,6 +897,24 @@ async def start(dut, seed_offset=0):
         "cfg_rate_mode",
         "cfg_rate_cost",
         "cfg_rate_burst",
+        "cfg_sec_mac_len",
+        "cfg_sec_fresh_len",
+        "cfg_sec_fresh_bits",
+        "cfg_sec_window",
+        "mac_req_room",
+        "mac_res_valid",
+        "mac_res_chan",
+        "mac_res_tag",
+        "mac_res_replay",
+        "mac_res_pass",
+        "mac_res_reason",
+        "mac_res_fresh",
+        "mac_res_ref",
+        "mac_cand_valid",
+        "mac_cand_chan",
+        "mac_cand_tag",
+        "mac_cand_fresh",
+        "mac_cand_use",
     ):
         getattr(dut, name).value = 0
     # inputs settle before the first edge, the RAM checkers run from time 0
@@ -628,6 +932,8 @@ async def start(dut, seed_offset=0):
         raise AssertionError("sta_init_done never rose")
     assert cycle >= NUM_STATE - 1, f"initialization took only {cycle} cycles"
     bench = StaBench(dut)
+    bench.random_sec_profiles()
+    bench.keys_loaded = set(random.sample(range(64), 56))
     cocotb.start_soon(bench.run())
     await ClockCycles(dut.clk, 3)
     return bench
@@ -675,6 +981,8 @@ async def test_commit_burst(dut):
     bench.hot_share = 1.0
     bench.no_hit_share = 0.0
     bench.lk_stall = 0.0
+    # a secured PDU waits for its MAC result, which would break the run
+    bench.sec_share = 0.0
 
     for rounds in range(2):
         per_chan = 32
@@ -1038,7 +1346,7 @@ async def test_rate_back_to_back(dut):
     bench.hot_share = 1.0
     bench.no_hit_share = 0.0
     bench.wrong_gen = 0.02
-    bench.sec_share = 0.02
+    bench.sec_share = 0.0
     bench.lk_stall = 0.0
     bench.prof_of_state = lambda index: 7
     settings = [
@@ -1144,4 +1452,338 @@ async def test_rate_profile_change(dut):
     reasons = [seen for _, seen, _ in bench.outcomes[first:]]
     assert reasons == [RSN_NONE] * 4, reasons
     await stored_time(bench, index)
+    finish(bench)
+
+
+# freshness and MAC
+
+
+def secured_action(bench, state_idx, prof, key_idx=None, dest=1 << 3):
+    if key_idx is None:
+        key_idx = min(bench.keys_loaded)
+    fields = {name: 0 for name in ACTION_FIELDS}
+    fields.update(
+        dest=dest,
+        state_idx=state_idx,
+        gen=bench.state.gen(state_idx),
+        sec_prof=prof,
+        key_idx=key_idx,
+        data_id=0x1234 + state_idx,
+    )
+    return pack(fields, ACTION_FIELDS)
+
+
+def secured_spec(bench, chan, state_idx, prof, value, damaged=False, close=True, length=40,
+                 end_reason=RSN_NONE):
+    if chan == CHAN_CAN:
+        key = make_key(TYPE_CAN, random.randrange(NUM_CAN), random.getrandbits(11))
+    else:
+        key = make_key(TYPE_CAN, NUM_CAN + chan, random.getrandbits(34))
+    return Scripted(
+        key=key,
+        start=random.getrandbits(STAMP_W),
+        pdu=(1, random.getrandbits(CELL_IDX_W), length, RSN_NONE),
+        end=(end_reason, random.getrandbits(STAMP_W)),
+        hit=HIT_EXACT,
+        action=secured_action(bench, state_idx, prof),
+        sec=SecPdu(value & FRESH_MASK, damaged),
+        close=close,
+    )
+
+
+def end_spec(reason=RSN_NONE):
+    return Scripted(key=None, start=0, pdu=None, end=(reason, random.getrandbits(STAMP_W)),
+                    hit=HIT_NONE, action=0)
+
+
+async def init_route(bench, index, fresh):
+    while bench.st_current is not None:
+        await RisingEdge(bench.dut.clk)
+    bench.st_current = Command(ST_OP_INIT, index, fresh, 0)
+    await settle(bench, 2)
+
+
+async def stored_fresh(bench, index):
+    """Freshness of a route, read back from the unit and checked against the model."""
+    await state_command(bench, ST_OP_READ, index)
+    return bench.last_read[0]
+
+
+def reasons_since(bench, first):
+    return [seen for _, seen, _ in bench.outcomes[first:]]
+
+
+@cocotb.test()
+async def test_mac_random(dut):
+    """Secured and plain PDUs on all five channels, results out of order, few lanes."""
+    bench = await start(dut, 10)
+    bench.sec_share = 0.5
+    bench.no_hit_share = 0.03
+    bench.wrong_gen = 0.02
+    bench.state_pool = [11, 12, 13, 14, 15, 16]
+    bench.hot_share = 0.9
+    bench.keys_loaded = set(range(64)) - {0, 1, 2, 3}
+    for prof in range(1, NUM_PROF):
+        fresh_len = random.randint(1, 4)
+        bench.set_sec_profile(
+            prof,
+            SecProfile(
+                mac_len=random.randint(3, 16),
+                fresh_len=fresh_len,
+                fresh_bits=random.choice([0, 1, 2, 3, 4, 8 * fresh_len]),
+                window=random.choice([1, 2, 5, 16, 100]),
+            ),
+        )
+    bench.mac.lanes = [1, 2, 4, 4, 1]
+    bench.pdu_len_fn = lambda: random.randint(0, 64)
+    phases = [
+        # (cycles, key, pdu, end, atomic on CAN, MAC latency)
+        (3000, 0.15, 0.3, 0.3, 0.6, (12, 60)),
+        (3000, 0.3, 0.5, 0.2, 0.8, (12, 200)),
+        (3000, 0.08, 0.2, 0.5, 0.3, (1, 30)),
+    ]
+    for cycles, key, pdu, end, atomic, latency in phases:
+        bench.set_traffic(range(NUM_CHAN), key=key, pdu=pdu, end=end)
+        bench.set_traffic([CHAN_CAN], atomic=atomic)
+        bench.mac.latency = latency
+        bench.st_rate = 0.003
+        await ClockCycles(dut.clk, cycles)
+    await bench.drain()
+    for index in bench.state_pool:
+        await stored_fresh(bench, index)
+    bench.report()
+    assert bench.commits > 2000, "too few commits"
+    for reason in (RSN_NONE, RSN_MAC, RSN_FRESHNESS, RSN_SHORT_SECURED, RSN_INVALID_KEY,
+                   RSN_REPLACED):
+        assert bench.reasons.get(reason, 0) > 0, f"reason {reason} never seen"
+    assert bench.mac.replays > 0, "no replay"
+    assert bench.mac.out_of_order > 0, "results never came out of order"
+    assert bench.mac.room_waits > 0, "no channel ran out of room"
+    assert bench.mac.unusable > 0, "no unusable candidate"
+    assert bench.fresh_checked >= len(bench.state_pool)
+
+
+@cocotb.test()
+async def test_mac_fresh_wrap(dut):
+    """Low freshness bits wrap many times, and the full value wraps past 2^64."""
+    bench = await start(dut, 11)
+    index = 21
+    bench.set_sec_profile(1, SecProfile(mac_len=4, fresh_len=1, fresh_bits=3, window=6))
+    start_value = (1 << 64) - 45
+    await init_route(bench, index, start_value)
+    value = start_value
+    first = len(bench.outcomes)
+    sent = 0
+    for frame in range(12):
+        size = random.randint(1, 6)
+        for position in range(size):
+            value += random.choice([1, 1, 1, 2, 3])
+            spec = secured_spec(bench, CHAN_CAN, index, 1, value, close=position == size - 1)
+            bench.chans[CHAN_CAN].script.append(spec)
+            sent += 1
+        await settle(bench, 2)
+    reasons = reasons_since(bench, first)
+    assert reasons == [RSN_NONE] * sent, reasons
+    assert await stored_fresh(bench, index) == value & FRESH_MASK
+    assert value > (1 << 64), "the value did not wrap"
+    finish(bench)
+
+
+@cocotb.test()
+async def test_mac_window_edges(dut):
+    """V - L exactly at the window and one past it, with 8 and 32 received bits."""
+    bench = await start(dut, 12)
+    index = 22
+    cases = [
+        (SecProfile(mac_len=8, fresh_len=1, fresh_bits=8, window=10), 10, RSN_NONE),
+        (SecProfile(mac_len=8, fresh_len=1, fresh_bits=8, window=10), 11, RSN_FRESHNESS),
+        (SecProfile(mac_len=8, fresh_len=1, fresh_bits=8, window=0), 1, RSN_FRESHNESS),
+        (SecProfile(mac_len=8, fresh_len=1, fresh_bits=8, window=255), 255, RSN_NONE),
+        (SecProfile(mac_len=8, fresh_len=1, fresh_bits=8, window=255), 256, RSN_FRESHNESS),
+        (SecProfile(mac_len=4, fresh_len=4, fresh_bits=32, window=(1 << 32) - 1),
+         (1 << 32) - 1, RSN_NONE),
+        (SecProfile(mac_len=4, fresh_len=4, fresh_bits=32, window=(1 << 32) - 1), 1 << 32,
+         RSN_FRESHNESS),
+        (SecProfile(mac_len=4, fresh_len=4, fresh_bits=32, window=5), 5, RSN_NONE),
+        (SecProfile(mac_len=4, fresh_len=0, fresh_bits=0, window=1), 1, RSN_NONE),
+        (SecProfile(mac_len=4, fresh_len=0, fresh_bits=0, window=0), 1, RSN_FRESHNESS),
+    ]
+    for profile, step, want in cases:
+        bench.set_sec_profile(2, profile)
+        base = random.getrandbits(64)
+        await init_route(bench, index, base)
+        chan = random.randrange(NUM_CHAN)
+        first = len(bench.outcomes)
+        bench.chans[chan].script.append(secured_spec(bench, chan, index, 2, base + step))
+        await settle(bench, 2)
+        seen = reasons_since(bench, first)
+        _, _, expected = bench.outcomes[-1]
+        assert expected.reason == want, (profile, step, expected.reason)
+        assert seen == [want], (profile, step, seen)
+        after = await stored_fresh(bench, index)
+        assert after == ((base + step) & FRESH_MASK if want == RSN_NONE else base)
+    finish(bench)
+
+
+@cocotb.test()
+async def test_mac_fail_then_next(dut):
+    """Two PDUs of one route back to back in one frame, the first with a bad MAC."""
+    bench = await start(dut, 13)
+    index = 23
+    cases = [
+        # (received bits, offset of the second PDU's value)
+        (0, 1),
+        (8, 1),
+        (8, 2),
+    ]
+    for fresh_bits, second in cases:
+        bench.set_sec_profile(3, SecProfile(mac_len=6, fresh_len=1, fresh_bits=fresh_bits,
+                                            window=50))
+        for chan in (CHAN_CAN, 1):
+            base = random.getrandbits(64)
+            await init_route(bench, index, base)
+            first = len(bench.outcomes)
+            replays = bench.mac.replays
+            script = bench.chans[chan].script
+            script.append(secured_spec(bench, chan, index, 3, base + 1, damaged=True, close=False))
+            script.append(secured_spec(bench, chan, index, 3, base + second))
+            await settle(bench, 2)
+            seen = reasons_since(bench, first)
+            assert seen == [RSN_MAC, RSN_NONE], (fresh_bits, second, seen)
+            assert await stored_fresh(bench, index) == (base + second) & FRESH_MASK
+            # predicted through the first, the second is computed again unless
+            # its received bits give the same value from either reference
+            if not (fresh_bits == 8 and second == 2):
+                assert bench.mac.replays > replays, (fresh_bits, second)
+    finish(bench)
+
+
+@cocotb.test()
+async def test_mac_same_route_frame(dut):
+    """Twenty PDUs of one route in one frame commit back to back once verified."""
+    bench = await start(dut, 14)
+    index = 24
+    bench.lk_stall = 0.0
+    bench.set_sec_profile(4, SecProfile(mac_len=8, fresh_len=1, fresh_bits=4, window=3))
+    bench.mac.latency = (30, 120)
+    for chan in (CHAN_CAN, 0):
+        base = random.getrandbits(64)
+        await init_route(bench, index, base)
+        first = len(bench.outcomes)
+        for position in range(20):
+            bench.chans[chan].script.append(
+                secured_spec(bench, chan, index, 4, base + 1 + position, close=False))
+        for _ in range(3000):
+            await RisingEdge(dut.clk)
+            entries = bench.chans[chan].pending
+            if (not bench.chans[chan].script and len(entries) == 20
+                    and all(e.mac_results > 0 for e in entries) and not bench.mac.open):
+                break
+        else:
+            raise AssertionError("the twenty PDUs were not verified")
+        assert len(bench.outcomes) == first, "a PDU committed before its frame ended"
+        bench.max_ev_run = 0
+        bench.chans[chan].script.append(end_spec())
+        await settle(bench, 2)
+        assert reasons_since(bench, first) == [RSN_NONE] * 20
+        assert bench.max_ev_run >= 20, f"commit run {bench.max_ev_run}"
+        assert await stored_fresh(bench, index) == (base + 20) & FRESH_MASK
+    finish(bench)
+
+
+@cocotb.test()
+async def test_mac_frame_error(dut):
+    """A frame whose PDUs were verified ends with an error: all dropped, no state change."""
+    bench = await start(dut, 15)
+    index = 25
+    bench.set_sec_profile(5, SecProfile(mac_len=8, fresh_len=2, fresh_bits=16, window=100))
+    for chan in (CHAN_CAN, 3):
+        base = random.getrandbits(64)
+        await init_route(bench, index, base)
+        first = len(bench.outcomes)
+        for position in range(5):
+            bench.chans[chan].script.append(
+                secured_spec(bench, chan, index, 5, base + 1 + position, close=False))
+        for _ in range(3000):
+            await RisingEdge(dut.clk)
+            entries = bench.chans[chan].pending
+            if (not bench.chans[chan].script and len(entries) == 5
+                    and all(e.mac_results > 0 for e in entries) and not bench.mac.open):
+                break
+        else:
+            raise AssertionError("the PDUs were not verified")
+        bench.chans[chan].script.append(end_spec(RSN_RX_ERROR))
+        await settle(bench, 2)
+        assert reasons_since(bench, first) == [RSN_RX_ERROR] * 5
+        assert await stored_fresh(bench, index) == base
+        # the next frame continues from the unchanged value
+        first = len(bench.outcomes)
+        bench.chans[chan].script.append(secured_spec(bench, chan, index, 5, base + 1))
+        await settle(bench, 2)
+        assert reasons_since(bench, first) == [RSN_NONE]
+        assert await stored_fresh(bench, index) == (base + 1) & FRESH_MASK
+    finish(bench)
+
+
+@cocotb.test()
+async def test_mac_route_replaced(dut):
+    """A route is replaced while a secured PDU of it waits for its MAC result."""
+    bench = await start(dut, 16)
+    index = 26
+    bench.set_sec_profile(6, SecProfile(mac_len=8, fresh_len=1, fresh_bits=8, window=20))
+    bench.mac.latency = (300, 400)
+    base = random.getrandbits(64)
+    await init_route(bench, index, base)
+    first = len(bench.outcomes)
+    bench.chans[CHAN_CAN].script.append(secured_spec(bench, CHAN_CAN, index, 6, base + 1))
+    for _ in range(200):
+        await RisingEdge(dut.clk)
+        if bench.mac.open:
+            break
+    else:
+        raise AssertionError("no MAC request")
+    new_base = random.getrandbits(64)
+    bench.st_current = Command(ST_OP_INIT, index, new_base, 0)
+    await settle(bench, 2)
+    assert reasons_since(bench, first) == [RSN_REPLACED]
+    assert await stored_fresh(bench, index) == new_base
+    bench.mac.latency = (12, 40)
+    first = len(bench.outcomes)
+    bench.chans[CHAN_CAN].script.append(secured_spec(bench, CHAN_CAN, index, 6, new_base + 2))
+    await settle(bench, 2)
+    assert reasons_since(bench, first) == [RSN_NONE]
+    assert await stored_fresh(bench, index) == (new_base + 2) & FRESH_MASK
+    finish(bench)
+
+
+@cocotb.test()
+async def test_mac_bad_first_of_twenty(dut):
+    """The first of twenty same-route PDUs fails its MAC: the rest are computed
+    again at once, not one MAC latency after another."""
+    bench = await start(dut, 17)
+    index = 27
+    bench.lk_stall = 0.0
+    bench.set_sec_profile(7, SecProfile(mac_len=8, fresh_len=1, fresh_bits=4, window=3))
+    latency = 100
+    bench.mac.latency = (latency, latency)
+    for chan in (CHAN_CAN, 2):
+        base = random.getrandbits(64)
+        await init_route(bench, index, base)
+        first = len(bench.outcomes)
+        early = bench.mac.early_replays
+        script = bench.chans[chan].script
+        # a damaged copy of the next value, then the sender's own sequence
+        script.append(secured_spec(bench, chan, index, 7, base + 1, damaged=True, close=False))
+        for position in range(19):
+            script.append(secured_spec(bench, chan, index, 7, base + 1 + position,
+                                       close=position == 18))
+        start_cycle = bench.cycle
+        await settle(bench, 2)
+        span = bench.cycle - start_cycle
+        assert reasons_since(bench, first) == [RSN_MAC] + [RSN_NONE] * 19
+        assert await stored_fresh(bench, index) == (base + 19) & FRESH_MASK
+        assert bench.mac.early_replays > early, "no PDU was predicted again"
+        # four lanes per channel: five rounds of requests, plus the one
+        # round the failure costs
+        assert span < 8 * latency, f"twenty PDUs took {span} cycles"
     finish(bench)
