@@ -244,8 +244,15 @@ Each module runs as its own simulation, on the seed given by ``SEED``.
        15, truncated header, truncated data, bad IPv4 checksum); packing of a
        burst with the early-close check; the flush timeout from the first
        PDU; the close at a time step; every tunnel frame the block sent fed
-       back into its own ingress and accepted again
+       back into its own ingress and accepted again, each frame sent once
+       the PDUs before it have left their bus; no transmit drop there
      - Tunnel frames, Tunnel packing, Keys
+   * - ``test_tunnel.test_full_frames_to_one_bus``
+     - tunnel frames of 32 PDUs on every port, each port's PDUs to one CAN
+       bus: back to back, PDUs that find the bus queue full are transmit
+       drops counted in ``TXDROP_CNT`` and ``DROP_CNT``, and at least 32 are
+       sent; paced to one queue's worth, no transmit drop
+     - CAN transmit queues, Outcomes and drop reasons
    * - ``test_tunnel.test_packing_off``
      - one PDU per frame in both encapsulations, with and without the
        template tag

@@ -2,7 +2,7 @@ import cocotb
 from cocotb.triggers import ClockCycles, Timer
 
 from cvy_env import NUM_ETH, CvyEnv, sim_ns
-from cvy_frames import DLC_LENGTHS
+from cvy_frames import DLC_LENGTHS, TUN_MAX_PDUS, build_tunnel_payload
 from cvy_model import (REG_TUN_CTRL, REG_TUN_FLUSH, RSN_NONE, TBL_TGT_EXACT, TBL_TGT_TERN,
                        TUN_CTRL_ETYPE_EN, TUN_CTRL_UDP_EN)
 from cvy_routes import Routes, configure_tunnels, random_template
@@ -12,6 +12,40 @@ from cvy_traffic import Traffic
 DECAP = TUN_CTRL_ETYPE_EN | TUN_CTRL_UDP_EN
 FORMAT_FAULTS = ("count 0", "count above 32", "length", "bus", "truncated header", "truncated data",
                  "checksum")
+CAN_QUEUE_DEPTH = 32
+BURST_SEED = 1
+
+
+def loop_bus(port):
+    return port * 4 + 1
+
+
+async def wait_bus_sent(env, bus, count, limit_ns=20000):
+    """Waits until bus has sent count frames since the last check; False
+    after limit_ns, and a frame never sent is then reported by the check."""
+    start = sim_ns()
+    while len(env.can_tx.frames[bus]) < count:
+        if sim_ns() - start >= limit_ns:
+            return False
+        await ClockCycles(env.dut.clk, 20)
+    return True
+
+
+async def send_paced(env, port, frames, gap=40):
+    """Sends each frame of port once every PDU before it has left the
+    port's loop-back bus, and returns the outcomes. One frame can fill a bus
+    queue, because its PDUs are committed together at the frame's end."""
+    bus = loop_bus(port)
+    expected = len(env.can_tx.frames[bus])
+    outcomes = []
+    paced = True
+    for frame in frames:
+        if paced:
+            paced = await wait_bus_sent(env, bus, expected)
+        frame_outcomes = env.send_eth(port, frame, gap=gap)
+        expected += sum(1 for outcome in frame_outcomes if outcome.reason == RSN_NONE)
+        outcomes.append(frame_outcomes)
+    return outcomes
 
 
 def faulty_tunnel_frame(traffic, udp, etype, udp_port, fault):
@@ -182,17 +216,19 @@ async def test_tunnels(dut):
     for key in list(routes.exact_keys):
         await env.invalidate(TBL_TGT_EXACT, routes.placer.remove(key))
     for port in range(NUM_ETH):
-        await routes.default(20 + port, traffic.action("pdu", dest=1 << (port * 4 + 1)))
+        await routes.default(20 + port, traffic.action("pdu", dest=1 << loop_bus(port)))
     accepted_before = env.model.accept_cnt
     pdu_count = 0
-    for index, frame in enumerate(loop_frames):
-        port = index % NUM_ETH
-        outcomes = env.send_eth(port, frame, gap=40)
-        pdu_count += len(outcomes)
-        bad = [outcome for outcome in outcomes if outcome.reason != RSN_NONE]
-        if bad or not outcomes:
-            errors.append("packed frame not accepted by the model's ingress: %s (%s)"
-                          % (frame[:48].hex(), bad[0].note if bad else "no PDU"))
+    senders = [cocotb.start_soon(send_paced(env, port, loop_frames[port::NUM_ETH]))
+               for port in range(NUM_ETH)]
+    for port, sender in enumerate(senders):
+        frames = loop_frames[port::NUM_ETH]
+        for frame, outcomes in zip(frames, await sender):
+            pdu_count += len(outcomes)
+            bad = [outcome for outcome in outcomes if outcome.reason != RSN_NONE]
+            if bad or not outcomes:
+                errors.append("packed frame not accepted by the model's ingress: %s (%s)"
+                              % (frame[:48].hex(), bad[0].note if bad else "no PDU"))
     env.cover("loop-back frames", len(loop_frames))
     env.cover("loop-back PDUs", pdu_count)
     await env.drain()
@@ -222,3 +258,54 @@ async def test_packing_off(dut):
     await env.drain()
     env.finish(await env.check_traffic())
 
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_full_frames_to_one_bus(dut):
+    """Tunnel frames of 32 PDUs on every port, each port's PDUs routed to one
+    CAN bus as in the loop-back of test_tunnels. Back to back, a PDU that
+    finds its bus queue full is a counted transmit drop. Paced to one queue's
+    worth per bus, every PDU is sent."""
+    env = CvyEnv(dut, seed=BURST_SEED)
+    rng = env.rng
+    traffic = Traffic(rng)
+    await env.start()
+    etype = 0x88B5
+    templates = [random_template(rng, udp=False) for _ in range(NUM_ETH)]
+    await configure_tunnels(env, templates, pack_mask=0xF, flush_ns=1500, decap=TUN_CTRL_ETYPE_EN,
+                            etype=etype)
+    routes = Routes(env, traffic)
+    for port in range(NUM_ETH):
+        await routes.default(20 + port, traffic.action("pdu", dest=1 << loop_bus(port)))
+
+    def full_frame():
+        pdus = [traffic.pdu(fdf=0) for _ in range(TUN_MAX_PDUS)]
+        return traffic.tunnel_frame(build_tunnel_payload(pdus), False, etype, 0,
+                                    tags=rng.choice((0, 1, 2)))
+
+    # back to back
+    frames_per_port = 6
+    errors = []
+    for _ in range(frames_per_port):
+        for port in range(NUM_ETH):
+            outcomes = env.send_eth(port, full_frame(), gap=40)
+            if len(outcomes) != TUN_MAX_PDUS or any(outcome.reason != RSN_NONE for outcome in outcomes):
+                errors.append("eth%d: full tunnel frame not accepted by the model" % port)
+    await env.drain()
+    errors += await env.check_traffic(allow_tx_drops=True)
+    total = frames_per_port * TUN_MAX_PDUS
+    for port in range(NUM_ETH):
+        bus = loop_bus(port)
+        drops = env.model.txdrop_cnt[bus]
+        env.cover("transmit drops at a full bus queue", drops)
+        if drops > total - CAN_QUEUE_DEPTH:
+            errors.append("can%d: %d of %d PDUs dropped, but the first %d found room in the queue"
+                          % (bus, drops, total, CAN_QUEUE_DEPTH))
+
+    # paced
+    frames = [[full_frame() for _ in range(frames_per_port)] for _ in range(NUM_ETH)]
+    senders = [cocotb.start_soon(send_paced(env, port, frames[port])) for port in range(NUM_ETH)]
+    for sender in senders:
+        await sender
+    await env.drain()
+    errors += await env.check_traffic()
+    env.finish(errors)
