@@ -2,8 +2,9 @@ from dataclasses import dataclass, field
 
 from cvy_frames import (MAX_FRAME, MIN_FRAME, CanFrame, CanOut, Pdu, Template, apply_vlan,
                         parse_eth, parse_tunnel)
-from cvy_tables import (HIT_NONE, NUM_CAN, NUM_PORT, NUM_STATE, PORT_ETH0, Action, Tables,
-                        can_key, eth_key, hash0, hash1, udp_key)
+from cvy_secure import SEC_CFG_BITS, SEC_PASS, SecProfile, key_bytes, verify
+from cvy_tables import (HIT_NONE, NUM_CAN, NUM_KEY, NUM_PORT, NUM_SEC_PROF, NUM_STATE, PORT_ETH0,
+                        Action, Tables, can_key, eth_key, hash0, hash1, udp_key)
 
 NUM_ETH = 4
 NUM_CELL = 4096
@@ -41,6 +42,15 @@ REG_RATE_STRIDE = 0x0010
 REG_RATE_MODE = 0x00
 REG_RATE_COST = 0x04
 REG_RATE_BURST = 0x08
+REG_SEC_BASE = 0x0500
+REG_SEC_STRIDE = 0x0010
+REG_SEC_CFG = 0x00
+REG_SEC_WINDOW = 0x04
+REG_KEY_VALUE0 = 0x0600
+REG_KEY_VALUE1 = 0x0604
+REG_KEY_VALUE2 = 0x0608
+REG_KEY_VALUE3 = 0x060C
+REG_KEY_CMD = 0x0610
 REG_PORT_BASE = 0x0100
 REG_PORT_STRIDE = 0x0040
 REG_PORT_SPEED = 0x00
@@ -87,11 +97,13 @@ STATUS_INIT_DONE = 1 << 0
 STATUS_CMD_BUSY = 1 << 1
 STATUS_CMD_VALID = 1 << 2
 STATUS_ST_BUSY = 1 << 3
+STATUS_KEY_BUSY = 1 << 4
 IRQ_DROP_LOGGED = 1 << 0
 IRQ_LOG_OVERFLOW = 1 << 1
 IRQ_CMD_DONE = 1 << 2
 IRQ_TIME_STEP = 1 << 3
-IRQ_ALL = 0xF
+IRQ_KEY_DONE = 1 << 4
+IRQ_ALL = 0x1F
 
 LOG_DEPTH = 256
 
@@ -142,6 +154,14 @@ def delay_reg(delay_class):
 
 def rate_reg(profile, offset):
     return REG_RATE_BASE + REG_RATE_STRIDE * profile + offset
+
+
+def sec_reg(profile, offset):
+    return REG_SEC_BASE + REG_SEC_STRIDE * profile + offset
+
+
+def key_value_reg(word):
+    return REG_KEY_VALUE0 + 4 * word
 
 
 def rate_time(ns):
@@ -198,6 +218,9 @@ for _profile in range(16):
     RW_REGISTERS[_base + REG_RATE_MODE] = (0, 0x3)
     RW_REGISTERS[_base + REG_RATE_COST] = (0, 0xFFFFFFFF)
     RW_REGISTERS[_base + REG_RATE_BURST] = (0, 0xFFFFFFFF)
+for _profile in range(NUM_SEC_PROF):
+    RW_REGISTERS[sec_reg(_profile, REG_SEC_CFG)] = (0, SEC_CFG_BITS)
+    RW_REGISTERS[sec_reg(_profile, REG_SEC_WINDOW)] = (0, 0xFFFFFFFF)
 
 RO_REGISTERS = ({REG_ID, REG_VERSION, REG_STATUS, REG_FREE_CELLS, REG_TBL_HASH, REG_ST_GEN,
                  REG_ACCEPT_CNT, REG_LOG_COUNT, REG_LOG_LOST, REG_LOG_ENTRY0, REG_LOG_ENTRY1,
@@ -205,7 +228,8 @@ RO_REGISTERS = ({REG_ID, REG_VERSION, REG_STATUS, REG_FREE_CELLS, REG_TBL_HASH, 
                 | {drop_cnt_reg(reason) for reason in range(1, NUM_REASON)}
                 | {txdrop_cnt_reg(egress) for egress in range(NUM_PORT)})
 W1C_REGISTERS = {REG_IRQ_STATUS}
-WO_REGISTERS = {REG_LOG_POP}
+KEY_REGISTERS = {REG_KEY_VALUE0, REG_KEY_VALUE1, REG_KEY_VALUE2, REG_KEY_VALUE3, REG_KEY_CMD}
+WO_REGISTERS = {REG_LOG_POP} | KEY_REGISTERS
 # drop log registers: their values depend on drop timing, which the model
 # does not follow cycle by cycle, so tests compare them with a DropLog
 LOG_REGISTERS = {REG_LOG_COUNT, REG_LOG_LOST, REG_LOG_ENTRY0, REG_LOG_ENTRY1, REG_LOG_ENTRY2}
@@ -234,6 +258,7 @@ def strobe_mask(strobe):
 
 @dataclass
 class RouteState:
+    """fresh is the committed freshness L."""
     fresh: int = 0
     time: int = 0
     gen: int = 0
@@ -272,6 +297,7 @@ class Outcome:
     state_idx: int = None
     rate_prof: int = None
     rate_mode: int = RATE_OFF
+    fresh: int = None
     delay: int = None
     due: int = None
     expected: dict = field(default_factory=dict)
@@ -307,6 +333,8 @@ class CvyModel:
         self.log = []
         self.log_entry = (0, 0, 0)
         self.log_lost = 0
+        self.key_value = [0] * 4
+        self.keys = [None] * NUM_KEY
 
     # register port
 
@@ -338,6 +366,10 @@ class CvyModel:
         return (self.regs[rate_reg(profile, REG_RATE_MODE)] & 3,
                 self.regs[rate_reg(profile, REG_RATE_COST)],
                 self.regs[rate_reg(profile, REG_RATE_BURST)])
+
+    def sec_profile(self, profile):
+        return SecProfile.from_regs(self.regs[sec_reg(profile, REG_SEC_CFG)],
+                                    self.regs[sec_reg(profile, REG_SEC_WINDOW)])
 
     def status(self):
         return (STATUS_INIT_DONE if self.init_done else 0) | (STATUS_CMD_VALID if self.cmd_valid else 0)
@@ -386,9 +418,19 @@ class CvyModel:
         return 0, True
 
     def write(self, address, data, strobe=0xF, busy=False):
-        """Returns pslverr. busy tells whether the block had a command running."""
+        """Returns pslverr. busy tells whether the block had a command
+        running, a table or state command for TBL_CMD and ST_CMD, a key load
+        for KEY_CMD."""
         if address in COMMAND_REGISTERS and (busy or not self.init_done):
             return True
+        if address == REG_KEY_CMD:
+            if busy or not self.init_done:
+                return True
+            self.key_command(data)
+            return False
+        if REG_KEY_VALUE0 <= address <= REG_KEY_VALUE3:
+            self.key_value[(address - REG_KEY_VALUE0) // 4] = data & 0xFFFFFFFF
+            return False
         if address in RW_REGISTERS:
             self.undefined.discard(address)
             implemented = RW_REGISTERS[address][1]
@@ -464,6 +506,12 @@ class CvyModel:
             self._set_regs(REG_ST_TIME0, state.time, 2)
             self.st_gen = state.gen
         self.irq_status |= IRQ_CMD_DONE
+
+    def key_command(self, value):
+        """The key applies at once: tests load a key while no PDU that uses
+        it is on its way through the block."""
+        self.keys[value & (NUM_KEY - 1)] = key_bytes(self.key_value)
+        self.irq_status |= IRQ_KEY_DONE
 
     def time_step(self):
         self.epoch = (self.epoch + 1) & 3
@@ -587,7 +635,8 @@ class CvyModel:
 
     def _commit(self, outcome):
         """The commit checks, in the order ingress reason, route, route
-        generation, MAC, rate."""
+        generation, the security checks of a secured PDU (short, key,
+        freshness, MAC), rate."""
         assert not outcome.committed, "outcome committed twice"
         outcome.committed = True
         frame = outcome.frame
@@ -608,8 +657,10 @@ class CvyModel:
                 outcome.reason = RSN_REPLACED
             elif pdu is not None and action.sec_prof != 0:
                 outcome.reason = self.mac_check(action, outcome, pdu)
-            elif not self.rate_check(action, outcome):
+            if outcome.accepted and not self.rate_check(action, outcome):
                 outcome.reason = RSN_RATE
+            if outcome.accepted and outcome.fresh is not None:
+                self.state[action.state_idx].fresh = outcome.fresh
             if outcome.accepted:
                 outcome.eth_class = action.eth_class
                 if action.delayed:
@@ -652,8 +703,13 @@ class CvyModel:
         return True
 
     def mac_check(self, action, outcome, pdu):
-        # MAC verification is not modelled: every secured PDU fails
-        return RSN_MAC
+        """Leaves the candidate in outcome.fresh; the route's freshness
+        takes it only when the rate check passes too."""
+        profile = self.sec_profile(action.sec_prof)
+        reason, value = verify(pdu.data, profile, self.keys[action.key_idx], action.data_id,
+                               self.state[action.state_idx].fresh)
+        outcome.fresh = value if reason == SEC_PASS else None
+        return reason
 
     def _deliver(self, egress, action, frame, pdu):
         if frame is not None:

@@ -7,8 +7,8 @@ from cvy_check import Scoreboard
 from cvy_frames import CanFrame, CanOut, Pdu, Template, apply_vlan, build_tunnel_frame
 from cvy_model import (REG_ACCEPT_CNT, REG_FREE_CELLS, REG_ID, REG_ST_CMD, REG_ST_FRESH0,
                        REG_ST_GEN, REG_TBL_ACT0, REG_TBL_CMD, REG_TBL_HASH, REG_TBL_KEY0,
-                       REG_TBL_KEY1, REG_TUN_CFG, REG_TUN_CTRL, RSN_LENGTH, RSN_MAC,
-                       RSN_NO_ROUTE, RSN_NONE, RSN_REPLACED, RSN_RX_ERROR, RSN_TUN_FORMAT, ST_OP_INIT,
+                       REG_TBL_KEY1, REG_TUN_CFG, REG_TUN_CTRL, RSN_INVALID_KEY, RSN_LENGTH,
+                       RSN_NO_ROUTE, RSN_NONE, RSN_REPLACED, RSN_RX_ERROR, RSN_SHORT_SECURED, RSN_TUN_FORMAT, ST_OP_INIT,
                        ST_OP_READ, TBL_OP_READ, TBL_OP_WRITE, TBL_TGT_DEFAULT, TBL_TGT_EXACT,
                        CvyModel, Outcome, drop_cnt_reg, st_cmd, tbl_cmd)
 from cvy_tables import (HIT_DEFAULT, HIT_EXACT, HIT_NONE, HIT_TERN, Action, CuckooPlacer,
@@ -119,7 +119,8 @@ def test_forwarding():
     assert model.can_ingress(4, CanFrame(0x10, 0, 0, 0, 0, 2, b"ab", beats=2)).reason == RSN_RX_ERROR
     assert model.can_ingress(4, CanFrame(0x11, 0, 0, 0, 0, 2, b"ab")).reason == RSN_NO_ROUTE
     write_entry(model, TBL_TGT_DEFAULT, 4, 0, Action(dest=1 << 3, sec_prof=2))
-    assert model.can_ingress(4, CanFrame(0x11, 0, 0, 0, 0, 2, b"ab")).reason == RSN_MAC
+    assert model.can_ingress(4, CanFrame(0x11, 0, 0, 0, 0, 2, b"ab")).reason == RSN_SHORT_SECURED
+    assert model.can_ingress(4, CanFrame(0x11, 0, 0, 0, 0, 3, b"abc")).reason == RSN_INVALID_KEY
     # Ethernet frames never go to CAN buses
     write_entry(model, TBL_TGT_DEFAULT, 16, 0, Action(dest=0xFFFF))
     eth = raw(Ether(dst="01:02:03:04:05:06", src="02:02:02:02:02:02", type=0x1234) / Raw(bytes(50)))

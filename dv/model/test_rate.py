@@ -1,5 +1,5 @@
 from cvy_frames import CanFrame, Pdu, build_tunnel_payload
-from cvy_model import (REG_ST_CMD, REG_ST_TIME0, REG_ST_TIME1, REG_TUN_CTRL, RSN_MAC, RSN_NO_ROUTE,
+from cvy_model import (REG_ST_CMD, REG_ST_TIME0, REG_ST_TIME1, REG_TUN_CTRL, RSN_INVALID_KEY, RSN_NO_ROUTE,
                        RSN_NONE, RSN_RATE, ST_OP_INIT, TBL_TGT_DEFAULT, TUN_CTRL_ETYPE_EN, CvyModel,
                        rate_reg, rate_time, st_cmd)
 from cvy_tables import PORT_ETH0, Action
@@ -123,7 +123,7 @@ def test_off_leaves_state():
 
 def test_rate_is_the_last_check():
     model = routed_model(2, 100 * NS, 100, sec_prof=1)
-    assert can(model, 1000) == RSN_MAC
+    assert can(model, 1000) == RSN_INVALID_KEY
     assert model.state[STATE].time == 0
     model = routed_model(2, 100 * NS, 100, dest=0)
     assert can(model, 1000) == RSN_NO_ROUTE

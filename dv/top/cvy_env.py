@@ -14,12 +14,16 @@ from cocotbext.axi import AxiStreamBus, AxiStreamSink
 import model_path  # noqa: F401
 from cvy_check import Scoreboard
 from cvy_frames import CanFrame, CanOut, can_beats, dlc_to_length, length_to_dlc
-from cvy_model import (NUM_REASON, REG_ACCEPT_CNT, REG_FREE_CELLS, REG_PORT_SPEED, REG_ST_CMD,
-                       REG_ST_GEN, REG_ST_TIME0, REG_ST_TIME1, REG_STATUS, REG_TBL_ACT0,
-                       REG_TBL_CMD, REG_TBL_KEY0, REG_TBL_KEY1, REG_TBL_MASK0, REG_TBL_MASK1,
-                       ST_OP_INIT, ST_OP_READ, STATUS_CMD_BUSY, STATUS_INIT_DONE, STATUS_ST_BUSY,
-                       TBL_OP_INVALIDATE, TBL_OP_WRITE, CvyModel, drop_cnt_reg, port_reg, st_cmd,
-                       tbl_cmd, txdrop_cnt_reg)
+from cvy_model import (NUM_REASON, REG_ACCEPT_CNT, REG_FREE_CELLS, REG_KEY_CMD, REG_LOG_COUNT,
+                       REG_LOG_ENTRY0, REG_LOG_ENTRY1, REG_LOG_ENTRY2, REG_LOG_LOST, REG_LOG_POP,
+                       REG_PORT_SPEED, REG_SEC_CFG, REG_SEC_WINDOW, REG_ST_CMD, REG_ST_FRESH0,
+                       REG_ST_FRESH1, REG_ST_GEN, REG_ST_TIME0, REG_ST_TIME1, REG_STATUS,
+                       REG_TBL_ACT0, REG_TBL_CMD, REG_TBL_KEY0, REG_TBL_KEY1, REG_TBL_MASK0,
+                       REG_TBL_MASK1, RSN_EGR_FULL, ST_OP_INIT, ST_OP_READ, STATUS_CMD_BUSY,
+                       STATUS_INIT_DONE, STATUS_KEY_BUSY, STATUS_ST_BUSY, TBL_OP_INVALIDATE,
+                       TBL_OP_WRITE, CvyModel, drop_cnt_reg, key_value_reg, port_reg, sec_reg,
+                       st_cmd, tbl_cmd, txdrop_cnt_reg)
+from cvy_secure import key_words, sec_cfg
 from cvy_tables import NUM_CAN, NUM_PORT, PORT_ETH0
 
 CLOCK_PS = 1667
@@ -549,6 +553,9 @@ class CvyEnv:
         self.errors = []
         self.last_activity = 0
         self.coverage = {}
+        self.deferred = None
+        self.logged_drops = 0
+        self.log_lost = 0
 
         # rst_n falls just after time 0, so that every asynchronous reset
         # sees an edge even when the start state is random
@@ -701,24 +708,67 @@ class CvyEnv:
             if self.model.regs[address] != value or address in self.model.undefined:
                 await self.write(address, value)
 
-    async def init_state(self, index, rate_time=None):
-        """Runs the init and read state commands, with the rate time S when
-        given, and returns the generation that the block reports."""
+    async def init_state(self, index, rate_time=None, fresh=None):
+        """Runs the init and read state commands, with the rate time S and
+        the freshness when given, and returns the generation that the block
+        reports."""
         if rate_time is not None:
             await self.write(REG_ST_TIME0, rate_time & 0xFFFFFFFF)
             await self.write(REG_ST_TIME1, rate_time >> 32)
+        if fresh is not None:
+            await self.write(REG_ST_FRESH0, fresh & 0xFFFFFFFF)
+            await self.write(REG_ST_FRESH1, fresh >> 32)
         await self.command(REG_ST_CMD, st_cmd(ST_OP_INIT, index))
         await self.command(REG_ST_CMD, st_cmd(ST_OP_READ, index))
         return await self.expect_read(REG_ST_GEN, what="generation of state %d" % index)
 
-    async def install(self, target, index, key, action, mask=0, new_state=True, rate_time=None):
+    async def install(self, target, index, key, action, mask=0, new_state=True, rate_time=None,
+                      fresh=None):
         if new_state:
-            action.gen = await self.init_state(action.state_idx, rate_time)
+            action.gen = await self.init_state(action.state_idx, rate_time, fresh)
         await self.load_table_regs(key, mask, action.pack())
         await self.command(REG_TBL_CMD, tbl_cmd(TBL_OP_WRITE, target, index))
 
     async def invalidate(self, target, index):
         await self.command(REG_TBL_CMD, tbl_cmd(TBL_OP_INVALIDATE, target, index))
+
+    # security profiles and keys
+
+    async def set_sec_profile(self, profile, mac_len, fresh_len, fresh_bits, window):
+        await self.write(sec_reg(profile, REG_SEC_CFG), sec_cfg(mac_len, fresh_len, fresh_bits))
+        await self.write(sec_reg(profile, REG_SEC_WINDOW), window)
+
+    async def wait_key(self, limit=500):
+        for _ in range(limit):
+            status = await self.read(REG_STATUS)
+            if not status & STATUS_KEY_BUSY:
+                return status
+        self.errors.append("key load still busy after %d status reads" % limit)
+        raise AssertionError("\n".join(self.errors))
+
+    async def load_key(self, index, key):
+        """Loads a 16-byte key and waits until it is stored. The model takes
+        it at the KEY_CMD write, so no PDU under this key may be on its way
+        meanwhile."""
+        await self.wait_key()
+        for word, value in enumerate(key_words(key)):
+            await self.write(key_value_reg(word), value)
+        error = await self.write(REG_KEY_CMD, index)
+        await self.wait_key()
+        return error
+
+    # commits held back from the model
+
+    def defer_commits(self):
+        """Frames taken from now on are committed in the model only at
+        commit_deferred, so that a command can land between their arrival
+        and their commit."""
+        self.deferred = []
+
+    def commit_deferred(self):
+        deferred, self.deferred = self.deferred, None
+        for commit in deferred or ():
+            commit()
 
     # reset and start
 
@@ -746,6 +796,9 @@ class CvyEnv:
                 self.errors.append("in reset cycle %d of %d: %s" % (cycle + 1, cycles, ", ".join(loud)))
         self.model.reset()
         self.epoch = 0
+        self.logged_drops = 0
+        self.log_lost = 0
+        self.deferred = None
         self.board = Scoreboard()
         for monitor in self.monitors:
             monitor.new_epoch()
@@ -826,6 +879,12 @@ class CvyEnv:
     def _eth_taken(self, port, item):
         if item.outcomes is None:
             return
+        if self.deferred is not None:
+            self.deferred.append(lambda: self._eth_commit(item))
+            return
+        self._eth_commit(item)
+
+    def _eth_commit(self, item):
         epoch = self.epoch_at(item.end_cycle)
         self.model.eth_commit(item.outcomes, item.start, item.end, epoch, item.start)
         for outcome in item.outcomes:
@@ -841,6 +900,12 @@ class CvyEnv:
     def _can_taken(self, bus, frame, outcome):
         if outcome is None:
             return
+        if self.deferred is not None:
+            self.deferred.append(lambda: self._can_commit(frame, outcome))
+            return
+        self._can_commit(frame, outcome)
+
+    def _can_commit(self, frame, outcome):
         self.model.can_commit(outcome, frame.end, self.epoch_at(frame.end_cycle), frame.accepted_ns)
         outcome.end_frac = frame.end_frac
         outcome.end_cycle = frame.end_cycle
@@ -926,6 +991,71 @@ class CvyEnv:
         if value != self.model.accept_cnt:
             errors.append("ACCEPT_CNT = %d, expected %d" % (value, self.model.accept_cnt))
         return errors
+
+    async def check_drop_log(self):
+        """Pops every entry of the drop log and compares them with the
+        model's drops since the last call. Sources commit independently and
+        the log has a queue for each kind of drop, so the entries are matched
+        in order per source and kind. Every drop must have found room in the
+        log."""
+        errors = []
+        drops = self.model.drops[self.logged_drops:]
+        self.logged_drops = len(self.model.drops)
+        expected = {}
+        for drop in drops:
+            expected.setdefault((drop.source, self._drop_kind(drop)), deque()).append(drop)
+        lost = await self.read(REG_LOG_LOST, check=False)
+        if lost != self.log_lost:
+            errors.append("LOG_LOST went from %d to %d" % (self.log_lost, lost))
+            self.log_lost = lost
+        count = await self.read(REG_LOG_COUNT, check=False)
+        if count != len(drops):
+            errors.append("LOG_COUNT %d for %d drops" % (count, len(drops)))
+        now = as_int(self.dut.time_ns)
+        for number in range(count):
+            await self.write(REG_LOG_POP, 0)
+            entry = await self.read(REG_LOG_ENTRY0, check=False)
+            time = await self.read(REG_LOG_ENTRY2, check=False) << 32 | await self.read(REG_LOG_ENTRY1, check=False)
+            valid, reason, source, state = entry & 1, entry >> 4 & 0xF, entry >> 8 & 0x1F, entry >> 16 & 0x1FFF
+            seen = "reason %d (%s), source %d, state %d at %d ns" % (reason, REASON_NAMES[reason % 14], source,
+                                                                     state, time)
+            if not valid:
+                errors.append("log entry %d: not valid" % number)
+                continue
+            kinds = ("egress",) if reason == RSN_EGR_FULL else ("commit", "ingress")
+            queues = [expected[source, kind] for kind in kinds if expected.get((source, kind))]
+            queue = next((queue for queue in queues if queue[0].reason == reason), queues[0] if queues else None)
+            if not queue:
+                errors.append("log entry %d: %s matches no drop" % (number, seen))
+                continue
+            drop = queue.popleft()
+            if reason != drop.reason or state not in drop.state_idx:
+                errors.append("log entry %d: %s, expected reason %d (%s), state %s"
+                              % (number, seen, drop.reason, REASON_NAMES[drop.reason], drop.state_idx))
+            elif not drop.earliest <= time <= now:
+                errors.append("log entry %d: %s, outside %d to %d ns" % (number, seen, drop.earliest, now))
+        for queue in expected.values():
+            for drop in queue:
+                errors.append("no log entry for a drop with reason %d (%s) from source %d"
+                              % (drop.reason, REASON_NAMES[drop.reason], drop.source))
+        self.model.log.clear()
+        return errors
+
+    async def check_fresh(self, index):
+        """Reads a route's committed freshness through a state read and
+        compares it with the model's."""
+        await self.command(REG_ST_CMD, st_cmd(ST_OP_READ, index))
+        low = await self.expect_read(REG_ST_FRESH0, what="freshness bits 31:0 of state %d" % index)
+        high = await self.expect_read(REG_ST_FRESH1, what="freshness bits 63:32 of state %d" % index)
+        return high << 32 | low
+
+    @staticmethod
+    def _drop_kind(drop):
+        if drop.reason == RSN_EGR_FULL:
+            return "egress"
+        if drop.outcome is not None and drop.outcome.key is None:
+            return "ingress"
+        return "commit"
 
     async def read_state_time(self, index):
         """Reads the rate time S of a route state through a state read."""

@@ -1,12 +1,13 @@
 import model_path  # noqa: F401
-from cvy_frames import Template
+from cvy_frames import DLC_LENGTHS, CanFrame, Pdu, Template, length_to_dlc
 from cvy_model import (NUM_ETH, REG_TPL_CTRL, REG_TPL_DMAC_HI, REG_TPL_DMAC_LO, REG_TPL_IP,
                        REG_TPL_IP_DST, REG_TPL_IP_SRC, REG_TPL_SMAC_HI, REG_TPL_SMAC_LO,
                        REG_TPL_UDP, REG_TPL_VLAN, REG_TBL_CMD, REG_TUN_CFG, REG_TUN_CTRL,
                        REG_TUN_FLUSH, TBL_OP_WRITE, TBL_TGT_DEFAULT, TBL_TGT_EXACT, TBL_TGT_TERN,
                        port_reg, tbl_cmd)
-from cvy_tables import (KEY_TYPE_CAN, NUM_DEFAULT, PORT_ETH0, CuckooPlacer, candidate_slots,
-                        exact_index_fields, hash0, hash1, key_type)
+from cvy_secure import FRESH_MASK, SecProfile, secure_data
+from cvy_tables import (KEY_TYPE_CAN, NUM_DEFAULT, NUM_SEC_PROF, PORT_ETH0, CuckooPlacer,
+                        candidate_slots, exact_index_fields, hash0, hash1, key_type)
 
 
 async def set_template(env, port, template):
@@ -55,7 +56,7 @@ class Routes:
         self.tern_indexes = set()
         self.moves = 0
 
-    async def exact(self, key, action):
+    async def exact(self, key, action, fresh=None):
         steps = self.placer.place(key)
         if steps is None:
             raise AssertionError("no slot for key 0x%011x" % key)
@@ -63,7 +64,7 @@ class Routes:
             if step[0] == "move":
                 await self.move(step[1], step[2], step[3])
             else:
-                await self.env.install(TBL_TGT_EXACT, step[2], key, action)
+                await self.env.install(TBL_TGT_EXACT, step[2], key, action, fresh=fresh)
         self.exact_keys[key] = action
 
     async def crowd(self, key):
@@ -105,8 +106,8 @@ class Routes:
         self.tern_indexes.add(index)
         await self.env.install(TBL_TGT_TERN, index, value, action, mask=mask)
 
-    async def default(self, index, action):
-        await self.env.install(TBL_TGT_DEFAULT, index, 0, action)
+    async def default(self, index, action, fresh=None):
+        await self.env.install(TBL_TGT_DEFAULT, index, 0, action, fresh=fresh)
 
 
 def default_kind(index):
@@ -132,3 +133,109 @@ async def random_routes(routes, rng, keys, exact_count, tern_count, default_shar
         if number < crowded:
             await routes.crowd(key)
         await routes.exact(key, traffic.action(key_kind(key)))
+
+
+# secured routes
+
+def random_sec_config(rng, window=None):
+    """Raw SEC_CFG fields and window, now and then outside the range that
+    the hardware clamps to."""
+    if rng.random() < 0.15:
+        mac_len, fresh_len = rng.randrange(32), rng.randrange(8)
+        fresh_bits = rng.randrange(64)
+    else:
+        mac_len, fresh_len = rng.randrange(3, 17), rng.randrange(5)
+        fresh_bits = rng.randrange(8 * fresh_len + 1)
+    if window is None:
+        bits = min(fresh_bits, 8 * min(fresh_len, 4))
+        window = rng.choice((1, 2, 3, 7, 100, 0xFFFFFFFF, max(1, (1 << bits) - 1), 1 << bits))
+    return mac_len, fresh_len, fresh_bits, window & 0xFFFFFFFF
+
+
+async def random_sec_profiles(env, rng, profiles=range(1, NUM_SEC_PROF)):
+    """Writes random security profiles; returns them as the hardware uses
+    them, by profile number."""
+    used = {}
+    for profile in profiles:
+        await env.set_sec_profile(profile, *random_sec_config(rng))
+        used[profile] = env.model.sec_profile(profile)
+    return used
+
+
+class Sender:
+    """The sending side of one secured route. It builds each PDU's data
+    for the freshness value it chooses and keeps the last value that it
+    expects the block to have accepted."""
+
+    def __init__(self, rng, key, action, profile: SecProfile, fresh):
+        self.rng = rng
+        self.key = key
+        self.action = action
+        self.profile = profile
+        self.fresh = fresh & FRESH_MASK
+
+    @property
+    def state_idx(self):
+        return self.action.state_idx
+
+    def sync(self, model):
+        self.fresh = model.state[self.state_idx].fresh
+
+    def lengths(self, fdf):
+        usable = [length for length in (DLC_LENGTHS if fdf else range(9)) if length >= self.profile.overhead]
+        return usable or [length for length in DLC_LENGTHS if length >= self.profile.overhead]
+
+    def step(self):
+        """A forward step that the receiver reconstructs exactly and accepts."""
+        profile = self.profile
+        limit = min(profile.window, 1 << profile.fresh_bits, 1 << 20)
+        return self.rng.randrange(1, limit + 1) if limit >= 1 else 1
+
+    def value(self, kind):
+        rng = self.rng
+        profile = self.profile
+        if kind in ("good", "bad MAC"):
+            return (self.fresh + self.step()) & FRESH_MASK
+        if kind == "replay":
+            return self.fresh
+        if kind == "old":
+            return (self.fresh - rng.randrange(1, 1000)) & FRESH_MASK
+        if kind == "ahead":
+            return (self.fresh + profile.window + rng.randrange(1, 1 << 16)) & FRESH_MASK
+        raise ValueError(kind)
+
+    def data(self, kind="good", length=None, fdf=1, value=None):
+        """The data of one PDU of kind good, bad MAC, replay, old, ahead or
+        short. A good PDU moves the sender's freshness on."""
+        rng = self.rng
+        profile = self.profile
+        if kind == "short":
+            length = rng.choice([n for n in DLC_LENGTHS if n < profile.overhead]) if length is None else length
+            return bytes(rng.getrandbits(8) for _ in range(length))
+        if length is None:
+            length = rng.choice(self.lengths(fdf))
+        if length < profile.overhead:
+            raise ValueError("%d bytes cannot hold %d bytes of freshness and MAC" % (length, profile.overhead))
+        if value is None:
+            value = self.value(kind)
+        payload = bytes(rng.getrandbits(8) for _ in range(length - profile.overhead))
+        data = secure_data(payload, profile, self.key, self.action.data_id, value,
+                           bad_mac=kind == "bad MAC", fresh_high=rng.getrandbits(8))
+        if kind == "good":
+            self.fresh = value
+        return data
+
+    def can_frame(self, ident, ide, stamp, kind="good", length=None, value=None):
+        fdf = 1 if length is not None and length > 8 else self.rng.getrandbits(1)
+        data = self.data(kind, length, fdf, value)
+        fdf = int(fdf or len(data) > 8)
+        return CanFrame(ident, ide, fdf, self.rng.getrandbits(1) if fdf else 0, self.rng.getrandbits(1),
+                        length_to_dlc(len(data)), data, stamp=stamp,
+                        filler=bytes(self.rng.getrandbits(8) for _ in range(8)))
+
+    def pdu(self, bus, ident, ide, stamp, kind="good", length=None, value=None):
+        fdf = 1 if length is not None and length > 8 else self.rng.getrandbits(1)
+        data = self.data(kind, length, fdf, value)
+        fdf = int(fdf or len(data) > 8)
+        return Pdu(bus, ide, ident, fdf, self.rng.getrandbits(1) if fdf else 0, self.rng.getrandbits(1),
+                   stamp & 0xFFFFFFFF, data)

@@ -9,7 +9,7 @@ from cvy_frames import Pdu, build_tunnel_payload
 from cvy_model import (IRQ_ALL, IRQ_DROP_LOGGED, IRQ_LOG_OVERFLOW, LOG_DEPTH, RATE_INTERVAL,
                        REG_IRQ_STATUS, REG_LOG_COUNT, REG_LOG_ENTRY0, REG_LOG_ENTRY1, REG_LOG_ENTRY2,
                        REG_LOG_LOST, REG_LOG_POP, REG_RATE_COST, REG_RATE_MODE,
-                       RSN_EGR_FULL, RSN_LENGTH, RSN_MAC, RSN_NO_ROUTE, RSN_RATE, RSN_RX_ERROR,
+                       RSN_EGR_FULL, RSN_INVALID_KEY, RSN_LENGTH, RSN_NO_ROUTE, RSN_RATE, RSN_RX_ERROR,
                        RSN_TUN_FORMAT, TUN_CTRL_ETYPE_EN, rate_reg)
 from cvy_routes import Routes, configure_tunnels, random_template
 from cvy_tables import NUM_CAN, NUM_PORT, PORT_ETH0, Action, eth_key
@@ -100,7 +100,7 @@ async def provoke(env, routes, traffic, rng):
             2, traffic.eth_frame(size=90, tags=0, udp=False, ethertype=0x1234))),
         ("passes", lambda: env.send_can(rated_bus, traffic.can_frame())),
         ("rate", lambda: env.send_can(rated_bus, traffic.can_frame())),
-        ("MAC", lambda: env.send_can(secured_bus, traffic.can_frame(dlc=8))),
+        ("invalid key", lambda: env.send_can(secured_bus, traffic.can_frame(dlc=8))),
         ("RX error, Ethernet", lambda: env.send_eth(1, traffic.eth_frame(size=100), error=True)),
         ("RX error, CAN", lambda: env.send_can(rated_bus, traffic.can_frame(bad_beats=True))),
         ("length, short", lambda: env.send_eth(1, traffic.short_frame())),
@@ -254,7 +254,7 @@ async def test_drop_log(dut):
 
     errors += await fill_past_depth(env, routes, traffic, log)
     errors += await lose_drops(env, routes, traffic, log)
-    reasons = {RSN_NO_ROUTE, RSN_RATE, RSN_MAC, RSN_RX_ERROR, RSN_TUN_FORMAT, RSN_LENGTH, RSN_EGR_FULL}
+    reasons = {RSN_NO_ROUTE, RSN_RATE, RSN_INVALID_KEY, RSN_RX_ERROR, RSN_TUN_FORMAT, RSN_LENGTH, RSN_EGR_FULL}
     missing = reasons - {drop.reason for drop in drops}
     if missing:
         log.errors.append("test construction: no drop with reason %s" % sorted(missing))
