@@ -18,6 +18,19 @@
 #define CVY_REG_RATE_COST 0x0004u
 #define CVY_REG_RATE_BURST 0x0008u
 
+/* security profiles */
+#define CVY_REG_SEC_BASE 0x0500u
+#define CVY_REG_SEC_STRIDE 0x0010u
+#define CVY_REG_SEC_CFG 0x0000u
+#define CVY_REG_SEC_WINDOW 0x0004u
+
+/* key load, write only */
+#define CVY_REG_KEY_VALUE0 0x0600u
+#define CVY_REG_KEY_VALUE1 0x0604u
+#define CVY_REG_KEY_VALUE2 0x0608u
+#define CVY_REG_KEY_VALUE3 0x060cu
+#define CVY_REG_KEY_CMD 0x0610u
+
 /* per ethernet port block */
 #define CVY_REG_PORT_BASE 0x0100u
 #define CVY_REG_PORT_STRIDE 0x0040u
@@ -70,6 +83,8 @@
 #define CVY_PORT_REG(port, reg) (CVY_REG_PORT_BASE + (port) * CVY_REG_PORT_STRIDE + (reg))
 #define CVY_DROP_CNT(reason) (CVY_REG_DROP_CNT_BASE + 4u * (reason))
 #define CVY_TXDROP_CNT(egress) (CVY_REG_TXDROP_CNT_BASE + 4u * (egress))
+#define CVY_RATE_REG(profile, reg) (CVY_REG_RATE_BASE + (profile) * CVY_REG_RATE_STRIDE + (reg))
+#define CVY_SEC_REG(profile, reg) (CVY_REG_SEC_BASE + (profile) * CVY_REG_SEC_STRIDE + (reg))
 
 /* register values and fields */
 #define CVY_ID_VALUE 0x43565947u
@@ -78,6 +93,7 @@
 #define CVY_STATUS_CMD_BUSY_BIT 1
 #define CVY_STATUS_CMD_VALID_BIT 2
 #define CVY_STATUS_ST_BUSY_BIT 3
+#define CVY_STATUS_KEY_BUSY_BIT 4
 #define CVY_TUN_CFG_ETYPE_LSB 0
 #define CVY_TUN_CFG_UDP_PORT_LSB 16
 #define CVY_TUN_CTRL_PACK_LSB 0
@@ -97,6 +113,12 @@
 #define CVY_IRQ_DROP_LOGGED_BIT 0
 #define CVY_IRQ_LOG_OVERFLOW_BIT 1
 #define CVY_IRQ_TIME_STEP_BIT 3
+#define CVY_IRQ_KEY_DONE_BIT 4
+#define CVY_SEC_CFG_MAC_LEN_LSB 0
+#define CVY_SEC_CFG_FRESH_LEN_LSB 8
+#define CVY_SEC_CFG_FRESH_BITS_LSB 16
+#define CVY_KEY_CMD_INDEX_LSB 0
+#define CVY_KEY_VALUE_W 128
 #define CVY_LOG_ENTRY_VALID_BIT 0
 #define CVY_LOG_ENTRY_REASON_LSB 4
 #define CVY_LOG_ENTRY_SOURCE_LSB 8
@@ -125,6 +147,18 @@
   (((op) << CVY_TBL_CMD_OP_LSB) | ((target) << CVY_TBL_CMD_TGT_LSB) |        \
    ((index) << CVY_TBL_CMD_INDEX_LSB))
 #define CVY_ST_CMD(op, index) (((op) << CVY_ST_CMD_OP_LSB) | ((index) << CVY_ST_CMD_INDEX_LSB))
+
+/* security profiles and keys */
+#define CVY_NUM_PROF 16u
+#define CVY_NUM_KEY 64u
+#define CVY_MAC_LEN_MIN 3u
+#define CVY_MAC_LEN_MAX 16u
+#define CVY_FRESH_LEN_MAX 4u
+#define CVY_SEC_CFG(mac_len, fresh_len, fresh_bits)                           \
+  (((mac_len) << CVY_SEC_CFG_MAC_LEN_LSB) |                                   \
+   ((fresh_len) << CVY_SEC_CFG_FRESH_LEN_LSB) |                               \
+   ((fresh_bits) << CVY_SEC_CFG_FRESH_BITS_LSB))
+#define CVY_KEY_CMD(index) ((index) << CVY_KEY_CMD_INDEX_LSB)
 
 /* table sizes; an exact index is way * 4096 + slot * 2048 + row */
 #define CVY_EXACT_ROWS 2048u

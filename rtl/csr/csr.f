@@ -1,6 +1,8 @@
 rtl/csr/cvy_csr.v
 rtl/csr/cvy_csr_cfg.v
 rtl/csr/cvy_csr_cmd.v
+rtl/csr/cvy_csr_sec.v
+rtl/csr/cvy_csr_count.v
 rtl/csr/cvy_csr_cnt.v
 rtl/csr/cvy_csr_fifo.v
 rtl/csr/cvy_csr_log.v

@@ -44,6 +44,10 @@ module cvy_csr (
     cfg_rate_mode,
     cfg_rate_cost,
     cfg_rate_burst,
+    cfg_sec_mac_len,
+    cfg_sec_fresh_len,
+    cfg_sec_fresh_bits,
+    cfg_sec_window,
     csr_tbl_valid,
     lkp_tbl_ready,
     csr_tbl_op,
@@ -67,6 +71,11 @@ module cvy_csr (
     sta_st_rd_fresh,
     sta_st_rd_rate_time,
     sta_st_rd_gen,
+    csr_key_valid,
+    mac_key_ready,
+    csr_key_index,
+    csr_key_value,
+    mac_key_done,
     sta_ev_valid,
     sta_ev_accept,
     sta_ev_reason,
@@ -83,7 +92,7 @@ module cvy_csr (
   `include "cvy_regs.vh"
 
   localparam [31:0] IRQ_BITS = (32'd1 << IRQ_DROP_LOGGED_BIT) | (32'd1 << IRQ_LOG_OVERFLOW_BIT) |
-      (32'd1 << IRQ_CMD_DONE_BIT) | (32'd1 << IRQ_TIME_STEP_BIT);
+      (32'd1 << IRQ_CMD_DONE_BIT) | (32'd1 << IRQ_TIME_STEP_BIT) | (32'd1 << IRQ_KEY_DONE_BIT);
 
   input wire clk;
   input wire rst_n;
@@ -130,6 +139,10 @@ module cvy_csr (
   output wire [NUM_PROF*RATE_MODE_W-1:0] cfg_rate_mode;
   output wire [NUM_PROF*RATE_COST_W-1:0] cfg_rate_cost;
   output wire [NUM_PROF*RATE_BURST_W-1:0] cfg_rate_burst;
+  output wire [NUM_PROF*MAC_LEN_W-1:0] cfg_sec_mac_len;
+  output wire [NUM_PROF*FRESH_LEN_W-1:0] cfg_sec_fresh_len;
+  output wire [NUM_PROF*FRESH_BITS_W-1:0] cfg_sec_fresh_bits;
+  output wire [NUM_PROF*WINDOW_W-1:0] cfg_sec_window;
   output wire csr_tbl_valid;
   input wire lkp_tbl_ready;
   output wire [TBL_OP_W-1:0] csr_tbl_op;
@@ -153,6 +166,11 @@ module cvy_csr (
   input wire [FRESH_W-1:0] sta_st_rd_fresh;
   input wire [RATE_TIME_W-1:0] sta_st_rd_rate_time;
   input wire [GEN_W-1:0] sta_st_rd_gen;
+  output wire csr_key_valid;
+  input wire mac_key_ready;
+  output wire [KEY_IDX_W-1:0] csr_key_index;
+  output wire [KEY_VALUE_W-1:0] csr_key_value;
+  input wire mac_key_done;
   input wire sta_ev_valid;
   input wire sta_ev_accept;
   input wire [REASON_W-1:0] sta_ev_reason;
@@ -164,11 +182,20 @@ module cvy_csr (
   input wire [NUM_PORT-1:0] egr_drop_valid;
   input wire [NUM_PORT-1:0] egr_sent_valid;
 
+  // setup phase, registered
+  reg access_q;
+  reg respond_q;
+  reg write_q;
+  reg [APB_ADDR_W-1:0] addr_q;
+  reg [APB_DATA_W-1:0] wdata_q;
+  reg [APB_DATA_W/8-1:0] strb_q;
+
   wire setup;
-  wire access;
   wire wr_en;
   wire cmd_addr;
   wire cmd_refused;
+  wire key_refused;
+  wire refused;
   reg [APB_DATA_W-1:0] rd_data;
   reg rd_hit;
   reg [31:0] irq_status_q;
@@ -182,6 +209,8 @@ module cvy_csr (
   wire [APB_DATA_W-1:0] cfg_data;
   wire cmd_hit;
   wire [APB_DATA_W-1:0] cmd_data;
+  wire sec_hit;
+  wire [APB_DATA_W-1:0] sec_data;
   wire cnt_hit;
   wire [APB_DATA_W-1:0] cnt_data;
   wire log_hit;
@@ -192,8 +221,10 @@ module cvy_csr (
   wire unused_inputs;
   wire tbl_busy;
   wire st_busy;
+  wire key_busy;
   wire cmd_valid;
   wire cmd_done;
+  wire key_done;
 
   function [31:0] merge;
     input [31:0] old;
@@ -208,27 +239,43 @@ module cvy_csr (
 
   assign unused_inputs = ^{apb_pprot, egr_sent_valid};
 
-  // apb: decode and read in the setup phase, answer from flops in the access phase
-  assign apb_pready = 1'b1;
+  // apb: the setup phase is registered, the register is read and written in
+  // the first access cycle and the answer is given in the second
   assign setup = apb_psel && !apb_penable;
-  assign access = apb_psel && apb_penable;
-  assign wr_en = access && apb_pwrite && !apb_pslverr;
-  assign cmd_addr = apb_paddr == REG_TBL_CMD || apb_paddr == REG_ST_CMD;
-  assign cmd_refused = apb_pwrite && cmd_addr && (tbl_busy || st_busy || !init_done);
 
-  // the pop acts in the setup phase, so the entry registers are loaded before
-  // the next transfer can read them
+  // The transfer pipeline has no reset. At the top the unit's reset is
+  // released two cycles after rst_n, and a transfer that starts in between
+  // must still be answered.
+  always @(posedge clk) begin
+    access_q  <= setup;
+    respond_q <= access_q;
+    if (setup) begin
+      write_q <= apb_pwrite;
+      addr_q  <= apb_paddr;
+      wdata_q <= apb_pwdata;
+      strb_q  <= apb_pstrb;
+    end
+  end
+
+  assign apb_pready = respond_q;
+  assign cmd_addr = addr_q == REG_TBL_CMD || addr_q == REG_ST_CMD;
+  assign cmd_refused = cmd_addr && (tbl_busy || st_busy || !init_done);
+  assign key_refused = addr_q == REG_KEY_CMD && (key_busy || !init_done);
+  assign refused = write_q && (cmd_refused || key_refused);
+
+  // every decode below is exact, so an unmapped write reaches no register
+  assign wr_en = access_q && write_q && !refused;
+
+  // The pop stays in the setup phase, decoded from the port, because the
+  // drop log orders it against entries written in the same cycle.
   assign log_pop = setup && apb_pwrite && apb_paddr == REG_LOG_POP;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      apb_prdata  <= {APB_DATA_W{1'b0}};
-      apb_pslverr <= 1'b0;
-    end else if (setup) begin
+  always @(posedge clk) begin
+    if (access_q) begin
       // every block reads zero where it has no register, so the hit only
       // decides pslverr and stays off the data path
-      apb_prdata  <= apb_pwrite ? {APB_DATA_W{1'b0}} : rd_data;
-      apb_pslverr <= !rd_hit || cmd_refused;
+      apb_prdata  <= write_q ? {APB_DATA_W{1'b0}} : rd_data;
+      apb_pslverr <= !rd_hit || refused;
     end else begin
       apb_prdata  <= {APB_DATA_W{1'b0}};
       apb_pslverr <= 1'b0;
@@ -244,14 +291,14 @@ module cvy_csr (
     end
   end
 
-  assign new_word = merge(rd_data, apb_pwdata, apb_pstrb);
+  assign new_word = merge(rd_data, wdata_q, strb_q);
 
   // an event in the cycle of a clearing write keeps its bit set
   assign irq_set = ({31'd0, log_logged} << IRQ_DROP_LOGGED_BIT) |
       ({31'd0, log_overflow} << IRQ_LOG_OVERFLOW_BIT) | ({31'd0, cmd_done} << IRQ_CMD_DONE_BIT) |
-      ({31'd0, time_step} << IRQ_TIME_STEP_BIT);
-  assign written_ones = merge(32'd0, apb_pwdata, apb_pstrb);
-  assign irq_clear = (wr_en && apb_paddr == REG_IRQ_STATUS) ? written_ones : 32'd0;
+      ({31'd0, time_step} << IRQ_TIME_STEP_BIT) | ({31'd0, key_done} << IRQ_KEY_DONE_BIT);
+  assign written_ones = merge(32'd0, wdata_q, strb_q);
+  assign irq_clear = (wr_en && addr_q == REG_IRQ_STATUS) ? written_ones : 32'd0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -260,7 +307,7 @@ module cvy_csr (
       irq <= 1'b0;
     end else begin
       irq_status_q <= ((irq_status_q & ~irq_clear) | irq_set) & IRQ_BITS;
-      if (wr_en && apb_paddr == REG_IRQ_ENABLE) begin
+      if (wr_en && addr_q == REG_IRQ_ENABLE) begin
         irq_enable_q <= new_word & IRQ_BITS;
       end
       irq <= |(irq_status_q & irq_enable_q);
@@ -271,7 +318,7 @@ module cvy_csr (
   always @* begin
     rd_hit  = 1'b1;
     rd_data = {APB_DATA_W{1'b0}};
-    case (apb_paddr)
+    case (addr_q)
       REG_ID: rd_data = ID_VALUE;
       REG_VERSION: rd_data = VERSION_VALUE;
       REG_STATUS: begin
@@ -279,13 +326,14 @@ module cvy_csr (
         rd_data[STATUS_CMD_BUSY_BIT]  = tbl_busy || !init_done;
         rd_data[STATUS_CMD_VALID_BIT] = cmd_valid;
         rd_data[STATUS_ST_BUSY_BIT]   = st_busy || !init_done;
+        rd_data[STATUS_KEY_BUSY_BIT]  = key_busy;
       end
       REG_FREE_CELLS: rd_data[CELL_IDX_W:0] = buf_free_count;
       REG_IRQ_STATUS: rd_data = irq_status_q;
       REG_IRQ_ENABLE: rd_data = irq_enable_q;
       default: begin
-        rd_hit  = cfg_hit || cmd_hit || cnt_hit || log_hit;
-        rd_data = cfg_data | cmd_data | cnt_data | log_data;
+        rd_hit  = cfg_hit || cmd_hit || sec_hit || cnt_hit || log_hit;
+        rd_data = cfg_data | cmd_data | sec_data | cnt_data | log_data;
       end
     endcase
   end
@@ -294,9 +342,9 @@ module cvy_csr (
       .clk(clk),
       .rst_n(rst_n),
       .wr_en(wr_en),
-      .addr(apb_paddr),
-      .wdata(apb_pwdata),
-      .strb(apb_pstrb),
+      .addr(addr_q),
+      .wdata(wdata_q),
+      .strb(strb_q),
       .rd_hit(cfg_hit),
       .rd_data(cfg_data),
       .cfg_tun_etype(cfg_tun_etype),
@@ -328,9 +376,9 @@ module cvy_csr (
       .clk(clk),
       .rst_n(rst_n),
       .wr_en(wr_en),
-      .addr(apb_paddr),
-      .wdata(apb_pwdata),
-      .strb(apb_pstrb),
+      .addr(addr_q),
+      .wdata(wdata_q),
+      .strb(strb_q),
       .rd_hit(cmd_hit),
       .rd_data(cmd_data),
       .tbl_busy(tbl_busy),
@@ -362,10 +410,32 @@ module cvy_csr (
       .sta_st_rd_gen(sta_st_rd_gen)
   );
 
+  cvy_csr_sec u_sec (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(wr_en),
+      .addr(addr_q),
+      .wdata(wdata_q),
+      .strb(strb_q),
+      .rd_hit(sec_hit),
+      .rd_data(sec_data),
+      .key_busy(key_busy),
+      .key_done(key_done),
+      .cfg_sec_mac_len(cfg_sec_mac_len),
+      .cfg_sec_fresh_len(cfg_sec_fresh_len),
+      .cfg_sec_fresh_bits(cfg_sec_fresh_bits),
+      .cfg_sec_window(cfg_sec_window),
+      .csr_key_valid(csr_key_valid),
+      .mac_key_ready(mac_key_ready),
+      .csr_key_index(csr_key_index),
+      .csr_key_value(csr_key_value),
+      .mac_key_done(mac_key_done)
+  );
+
   cvy_csr_cnt u_cnt (
       .clk(clk),
       .rst_n(rst_n),
-      .addr(apb_paddr),
+      .addr(addr_q),
       .rd_hit(cnt_hit),
       .rd_data(cnt_data),
       .sta_ev_valid(sta_ev_valid),
@@ -379,7 +449,7 @@ module cvy_csr (
   cvy_csr_log u_log (
       .clk(clk),
       .rst_n(rst_n),
-      .addr(apb_paddr),
+      .addr(addr_q),
       .rd_hit(log_hit),
       .rd_data(log_data),
       .pop(log_pop),

@@ -26,8 +26,15 @@ module cvy_csr_chk (
     csr_st_op,
     csr_st_index,
     sta_st_done,
+    csr_key_valid,
+    mac_key_ready,
+    csr_key_index,
+    csr_key_value,
+    mac_key_done,
+    access_q,
     tbl_busy,
     st_busy,
+    key_busy,
     irq_status_q,
     irq_enable_q,
     rd_hit,
@@ -35,6 +42,7 @@ module cvy_csr_chk (
 );
 
   `include "cvy_defs.vh"
+  `include "cvy_regs.vh"
 
   input logic clk;
   input logic rst_n;
@@ -63,8 +71,15 @@ module cvy_csr_chk (
   input logic [ST_OP_W-1:0] csr_st_op;
   input logic [STATE_IDX_W-1:0] csr_st_index;
   input logic sta_st_done;
+  input logic csr_key_valid;
+  input logic mac_key_ready;
+  input logic [KEY_IDX_W-1:0] csr_key_index;
+  input logic [KEY_VALUE_W-1:0] csr_key_value;
+  input logic mac_key_done;
+  input logic access_q;
   input logic tbl_busy;
   input logic st_busy;
+  input logic key_busy;
   input logic [31:0] irq_status_q;
   input logic [31:0] irq_enable_q;
   input logic rd_hit;
@@ -74,9 +89,15 @@ module cvy_csr_chk (
   endclocking
   default disable iff (!rst_n);
 
-  // apb
-  always_ready :
-  assert property (apb_pready);
+  // apb: one wait state, the answer in the second access cycle
+  one_wait_state :
+  assert property (apb_psel && !apb_penable |=> !apb_pready ##1 apb_pready);
+  ready_once :
+  assert property (apb_pready |=> !apb_pready);
+  ready_in_access :
+  assert property (apb_pready |-> apb_psel && apb_penable);
+  access_follows_setup :
+  assert property (access_q == $past(apb_psel && !apb_penable) || $past(!rst_n));
   // the log pop acts in the setup phase and relies on the access phase following
   setup_then_access :
   assert property (apb_psel && !apb_penable |=> apb_psel && apb_penable && $stable(
@@ -123,7 +144,19 @@ module cvy_csr_chk (
   one_command :
   assert property (!(tbl_busy && st_busy));
   start_after_init :
-  assert property ($rose(tbl_busy) || $rose(st_busy) |-> init_done);
+  assert property ($rose(tbl_busy) || $rose(st_busy) || $rose(key_busy) |-> init_done);
+
+  // key load: held until taken, busy until stored
+  key_hold :
+  assert property (csr_key_valid && !mac_key_ready |=> csr_key_valid && $stable(
+      csr_key_index
+  ) && $stable(
+      csr_key_value
+  ));
+  key_request_busy :
+  assert property (csr_key_valid |-> key_busy);
+  key_done_expected :
+  assert property (mac_key_done |-> key_busy && !csr_key_valid);
 
   // interrupt level
   irq_level :

@@ -82,7 +82,14 @@ module cvy_csr_cmd (
 
   reg [GEN_W-1:0] st_gen_q;
 
-  wire [31:0] new_word;
+  reg [31:0] tbl_cmd_word;
+  reg [31:0] st_cmd_word;
+  wire [31:0] key_hi_word;
+  wire [31:0] mask_hi_word;
+  wire [31:0] action_hi_word;
+  wire [31:0] new_tbl_cmd;
+  wire [31:0] new_st_cmd;
+  wire unused_reserved;
   wire [TBL_OP_W-1:0] new_tbl_op;
   wire [ST_OP_W-1:0] new_st_op;
   wire tbl_start;
@@ -103,9 +110,31 @@ module cvy_csr_cmd (
     end
   endfunction
 
-  assign new_word = merge(rd_data, wdata, strb);
-  assign new_tbl_op = new_word[TBL_CMD_OP_LSB+:TBL_OP_W];
-  assign new_st_op = new_word[ST_CMD_OP_LSB+:ST_OP_W];
+  // Byte lanes not written keep the register's own value. Each register merges
+  // with itself rather than with the read mux, which keeps the mux off the
+  // write path.
+  always @* begin
+    tbl_cmd_word = 32'd0;
+    tbl_cmd_word[TBL_CMD_OP_LSB+:TBL_OP_W] = csr_tbl_op;
+    tbl_cmd_word[TBL_CMD_TGT_LSB+:TBL_TGT_W] = csr_tbl_target;
+    tbl_cmd_word[TBL_CMD_INDEX_LSB+:TBL_IDX_W] = csr_tbl_index;
+    st_cmd_word = 32'd0;
+    st_cmd_word[ST_CMD_OP_LSB+:ST_OP_W] = csr_st_op;
+    st_cmd_word[ST_CMD_INDEX_LSB+:STATE_IDX_W] = csr_st_index;
+  end
+
+  assign new_tbl_cmd = merge(tbl_cmd_word, wdata, strb);
+  assign key_hi_word = merge({{(32 - KEY_HI_W) {1'b0}}, csr_tbl_key[KEY_W-1:32]}, wdata, strb);
+  assign mask_hi_word = merge({{(32 - KEY_HI_W) {1'b0}}, csr_tbl_mask[KEY_W-1:32]}, wdata, strb);
+  assign action_hi_word = merge(
+      {{(32 - ACT_HI_W) {1'b0}}, csr_tbl_action[ACT_W-1:96]}, wdata, strb
+  );
+  assign new_st_cmd = merge(st_cmd_word, wdata, strb);
+  assign new_tbl_op = new_tbl_cmd[TBL_CMD_OP_LSB+:TBL_OP_W];
+  assign new_st_op = new_st_cmd[ST_CMD_OP_LSB+:ST_OP_W];
+
+  // reserved bits of the merged words
+  assign unused_reserved = ^{key_hi_word, mask_hi_word, action_hi_word, new_tbl_cmd, new_st_cmd};
 
   // only a known operation starts a command
   assign tbl_start = wr_en && addr == REG_TBL_CMD && new_tbl_op != TBL_OP_NONE;
@@ -128,8 +157,8 @@ module cvy_csr_cmd (
     end else begin
       if (wr_en && addr == REG_TBL_CMD) begin
         csr_tbl_op <= new_tbl_op;
-        csr_tbl_target <= new_word[TBL_CMD_TGT_LSB+:TBL_TGT_W];
-        csr_tbl_index <= new_word[TBL_CMD_INDEX_LSB+:TBL_IDX_W];
+        csr_tbl_target <= new_tbl_cmd[TBL_CMD_TGT_LSB+:TBL_TGT_W];
+        csr_tbl_index <= new_tbl_cmd[TBL_CMD_INDEX_LSB+:TBL_IDX_W];
       end
       if (tbl_start) begin
         csr_tbl_valid <= 1'b1;
@@ -160,14 +189,14 @@ module cvy_csr_cmd (
       csr_tbl_action <= lkp_tbl_rd_action;
     end else if (wr_en) begin
       case (addr)
-        REG_TBL_KEY0:  csr_tbl_key[31:0] <= new_word;
-        REG_TBL_KEY1:  csr_tbl_key[KEY_W-1:32] <= new_word[KEY_HI_W-1:0];
-        REG_TBL_MASK0: csr_tbl_mask[31:0] <= new_word;
-        REG_TBL_MASK1: csr_tbl_mask[KEY_W-1:32] <= new_word[KEY_HI_W-1:0];
-        REG_TBL_ACT0:  csr_tbl_action[31:0] <= new_word;
-        REG_TBL_ACT1:  csr_tbl_action[63:32] <= new_word;
-        REG_TBL_ACT2:  csr_tbl_action[95:64] <= new_word;
-        REG_TBL_ACT3:  csr_tbl_action[ACT_W-1:96] <= new_word[ACT_HI_W-1:0];
+        REG_TBL_KEY0:  csr_tbl_key[31:0] <= merge(csr_tbl_key[31:0], wdata, strb);
+        REG_TBL_KEY1:  csr_tbl_key[KEY_W-1:32] <= key_hi_word[KEY_HI_W-1:0];
+        REG_TBL_MASK0: csr_tbl_mask[31:0] <= merge(csr_tbl_mask[31:0], wdata, strb);
+        REG_TBL_MASK1: csr_tbl_mask[KEY_W-1:32] <= mask_hi_word[KEY_HI_W-1:0];
+        REG_TBL_ACT0:  csr_tbl_action[31:0] <= merge(csr_tbl_action[31:0], wdata, strb);
+        REG_TBL_ACT1:  csr_tbl_action[63:32] <= merge(csr_tbl_action[63:32], wdata, strb);
+        REG_TBL_ACT2:  csr_tbl_action[95:64] <= merge(csr_tbl_action[95:64], wdata, strb);
+        REG_TBL_ACT3:  csr_tbl_action[ACT_W-1:96] <= action_hi_word[ACT_HI_W-1:0];
         default: begin
         end
       endcase
@@ -184,7 +213,7 @@ module cvy_csr_cmd (
     end else begin
       if (wr_en && addr == REG_ST_CMD) begin
         csr_st_op <= new_st_op;
-        csr_st_index <= new_word[ST_CMD_INDEX_LSB+:STATE_IDX_W];
+        csr_st_index <= new_st_cmd[ST_CMD_INDEX_LSB+:STATE_IDX_W];
       end
       if (st_start) begin
         csr_st_valid <= 1'b1;
@@ -212,10 +241,10 @@ module cvy_csr_cmd (
       st_gen_q <= sta_st_rd_gen;
     end else if (wr_en) begin
       case (addr)
-        REG_ST_FRESH0: csr_st_fresh[31:0] <= new_word;
-        REG_ST_FRESH1: csr_st_fresh[63:32] <= new_word;
-        REG_ST_TIME0:  csr_st_rate_time[31:0] <= new_word;
-        REG_ST_TIME1:  csr_st_rate_time[63:32] <= new_word;
+        REG_ST_FRESH0: csr_st_fresh[31:0] <= merge(csr_st_fresh[31:0], wdata, strb);
+        REG_ST_FRESH1: csr_st_fresh[63:32] <= merge(csr_st_fresh[63:32], wdata, strb);
+        REG_ST_TIME0:  csr_st_rate_time[31:0] <= merge(csr_st_rate_time[31:0], wdata, strb);
+        REG_ST_TIME1:  csr_st_rate_time[63:32] <= merge(csr_st_rate_time[63:32], wdata, strb);
         default: begin
         end
       endcase
@@ -235,11 +264,7 @@ module cvy_csr_cmd (
     rd_hit  = 1'b1;
     rd_data = 32'd0;
     case (addr)
-      REG_TBL_CMD: begin
-        rd_data[TBL_CMD_OP_LSB+:TBL_OP_W] = csr_tbl_op;
-        rd_data[TBL_CMD_TGT_LSB+:TBL_TGT_W] = csr_tbl_target;
-        rd_data[TBL_CMD_INDEX_LSB+:TBL_IDX_W] = csr_tbl_index;
-      end
+      REG_TBL_CMD: rd_data = tbl_cmd_word;
       REG_TBL_KEY0: rd_data = csr_tbl_key[31:0];
       REG_TBL_KEY1: rd_data[KEY_HI_W-1:0] = csr_tbl_key[KEY_W-1:32];
       REG_TBL_MASK0: rd_data = csr_tbl_mask[31:0];
@@ -252,10 +277,7 @@ module cvy_csr_cmd (
         rd_data[TBL_HASH0_LSB+:ROW_W] = hash0;
         rd_data[TBL_HASH1_LSB+:ROW_W] = hash1;
       end
-      REG_ST_CMD: begin
-        rd_data[ST_CMD_OP_LSB+:ST_OP_W] = csr_st_op;
-        rd_data[ST_CMD_INDEX_LSB+:STATE_IDX_W] = csr_st_index;
-      end
+      REG_ST_CMD: rd_data = st_cmd_word;
       REG_ST_FRESH0: rd_data = csr_st_fresh[31:0];
       REG_ST_FRESH1: rd_data = csr_st_fresh[63:32];
       REG_ST_TIME0: rd_data = csr_st_rate_time[31:0];

@@ -56,9 +56,9 @@ module cvy_csr_cnt (
   reg accept_inc_s2;
 
   // counters
-  reg [CNT_W-1:0] drop_count_q[FIRST_REASON:LAST_REASON];
-  reg [CNT_W-1:0] txdrop_count_q[0:NUM_PORT-1];
-  reg [CNT_W-1:0] accept_count_q;
+  wire [CNT_W-1:0] drop_count[FIRST_REASON:LAST_REASON];
+  wire [CNT_W-1:0] txdrop_count[0:NUM_PORT-1];
+  wire [CNT_W-1:0] accept_count;
 
   wire [REASON_W-1:0] drop_reason;
   wire [PORT_W-1:0] txdrop_port;
@@ -134,13 +134,20 @@ module cvy_csr_cnt (
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          drop_inc_s2[reason]  <= 2'd0;
-          drop_count_q[reason] <= {CNT_W{1'b0}};
+          drop_inc_s2[reason] <= 2'd0;
         end else begin
-          drop_inc_s2[reason]  <= {1'b0, sta_hit} + {1'b0, ing_hit};
-          drop_count_q[reason] <= drop_count_q[reason] + {{(CNT_W - INC_W) {1'b0}}, increment};
+          drop_inc_s2[reason] <= {1'b0, sta_hit} + {1'b0, ing_hit};
         end
       end
+
+      cvy_csr_count #(
+          .INC_W(INC_W)
+      ) u_count (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .inc  (increment),
+          .count(drop_count[reason])
+      );
     end
   endgenerate
 
@@ -148,29 +155,31 @@ module cvy_csr_cnt (
   genvar egress;
   generate
     for (egress = 0; egress < NUM_PORT; egress = egress + 1) begin : g_txdrop
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          txdrop_count_q[egress] <= {CNT_W{1'b0}};
-        end else if (txdrop_inc_s2[egress]) begin
-          txdrop_count_q[egress] <= txdrop_count_q[egress] + 1'b1;
-        end
-      end
+      cvy_csr_count u_count (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .inc  (txdrop_inc_s2[egress]),
+          .count(txdrop_count[egress])
+      );
     end
   endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      txdrop_inc_s2  <= {NUM_PORT{1'b0}};
-      accept_inc_s2  <= 1'b0;
-      accept_count_q <= {CNT_W{1'b0}};
+      txdrop_inc_s2 <= {NUM_PORT{1'b0}};
+      accept_inc_s2 <= 1'b0;
     end else begin
       txdrop_inc_s2 <= egr_drop_s1;
       accept_inc_s2 <= accept_s1;
-      if (accept_inc_s2) begin
-        accept_count_q <= accept_count_q + 1'b1;
-      end
     end
   end
+
+  cvy_csr_count u_accept (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .inc  (accept_inc_s2),
+      .count(accept_count)
+  );
 
   // read back
   assign drop_reason = addr[2+:REASON_W] - REG_DROP_CNT_BASE[2+:REASON_W];
@@ -180,13 +189,13 @@ module cvy_csr_cnt (
     drop_word = {CNT_W{1'b0}};
     for (read_index = FIRST_REASON; read_index <= LAST_REASON; read_index = read_index + 1) begin
       if ({{(32 - REASON_W) {1'b0}}, drop_reason} == read_index) begin
-        drop_word = drop_count_q[read_index];
+        drop_word = drop_count[read_index];
       end
     end
     txdrop_word = {CNT_W{1'b0}};
     for (read_index = 0; read_index < NUM_PORT; read_index = read_index + 1) begin
       if ({{(32 - PORT_W) {1'b0}}, txdrop_port} == read_index) begin
-        txdrop_word = txdrop_count_q[read_index];
+        txdrop_word = txdrop_count[read_index];
       end
     end
   end
@@ -205,7 +214,7 @@ module cvy_csr_cnt (
         rd_data = txdrop_word;
       end else if (addr == REG_ACCEPT_CNT) begin
         rd_hit  = 1'b1;
-        rd_data = accept_count_q;
+        rd_data = accept_count;
       end
     end
   end

@@ -141,7 +141,7 @@ module cvy_csr_log (
   reg [GROUP_COUNT_W-1:0] group_count_s3[0:NUM_GROUP-1];
   reg [1:0] queue_lost_s3;
   reg [LOST_W-1:0] lost_s4;
-  reg [CNT_W-1:0] lost_count_q;
+  wire [CNT_W-1:0] lost_count;
 
   integer index;
   integer group_index;
@@ -407,7 +407,6 @@ module cvy_csr_log (
       end
       queue_lost_s3 <= 2'd0;
       lost_s4 <= {LOST_W{1'b0}};
-      lost_count_q <= {CNT_W{1'b0}};
     end else begin
       cmt_lost_s2 <= cmt_lost;
       ing_lost_s2 <= ing_lost;
@@ -418,9 +417,17 @@ module cvy_csr_log (
       queue_lost_s3 <= {1'b0, cmt_lost_s2} + {1'b0, ing_lost_s2};
       lost_s4 <= ({2'd0, group_count_s3[0]} + {2'd0, group_count_s3[1]}) +
           ({2'd0, group_count_s3[2]} + {2'd0, group_count_s3[3]}) + {3'd0, queue_lost_s3};
-      lost_count_q <= lost_count_q + {{(CNT_W - LOST_W) {1'b0}}, lost_s4};
     end
   end
+
+  cvy_csr_count #(
+      .INC_W(LOST_W)
+  ) u_lost (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .inc  (lost_s4),
+      .count(lost_count)
+  );
 
   // read back
   always @* begin
@@ -428,7 +435,7 @@ module cvy_csr_log (
     rd_data = {APB_DATA_W{1'b0}};
     case (addr)
       REG_LOG_COUNT: rd_data[COUNT_W-1:0] = count_now;
-      REG_LOG_LOST: rd_data = lost_count_q;
+      REG_LOG_LOST: rd_data = lost_count;
       REG_LOG_POP: rd_data = {APB_DATA_W{1'b0}};
       REG_LOG_ENTRY0: begin
         rd_data[LOG_ENTRY_VALID_BIT] = entry_valid_q;

@@ -17,6 +17,19 @@ localparam REG_RATE_MODE = 16'h0000;
 localparam REG_RATE_COST = 16'h0004;
 localparam REG_RATE_BURST = 16'h0008;
 
+// security profiles: base + profile * stride
+localparam REG_SEC_BASE = 16'h0500;
+localparam REG_SEC_STRIDE = 16'h0010;
+localparam REG_SEC_CFG = 16'h0000;
+localparam REG_SEC_WINDOW = 16'h0004;
+
+// key load, write only
+localparam REG_KEY_VALUE0 = 16'h0600;
+localparam REG_KEY_VALUE1 = 16'h0604;
+localparam REG_KEY_VALUE2 = 16'h0608;
+localparam REG_KEY_VALUE3 = 16'h060c;
+localparam REG_KEY_CMD = 16'h0610;
+
 // per ethernet port block: base + port * stride
 localparam REG_PORT_BASE = 16'h0100;
 localparam REG_PORT_STRIDE = 16'h0040;
@@ -72,6 +85,7 @@ localparam STATUS_INIT_DONE_BIT = 0;
 localparam STATUS_CMD_BUSY_BIT = 1;
 localparam STATUS_CMD_VALID_BIT = 2;
 localparam STATUS_ST_BUSY_BIT = 3;
+localparam STATUS_KEY_BUSY_BIT = 4;
 localparam TUN_CFG_ETYPE_LSB = 0;
 localparam TUN_CFG_UDP_PORT_LSB = 16;
 localparam TUN_CTRL_PACK_LSB = 0;
@@ -91,6 +105,12 @@ localparam IRQ_CMD_DONE_BIT = 2;
 localparam IRQ_DROP_LOGGED_BIT = 0;
 localparam IRQ_LOG_OVERFLOW_BIT = 1;
 localparam IRQ_TIME_STEP_BIT = 3;
+localparam IRQ_KEY_DONE_BIT = 4;
+localparam SEC_CFG_MAC_LEN_LSB = 0;
+localparam SEC_CFG_FRESH_LEN_LSB = 8;
+localparam SEC_CFG_FRESH_BITS_LSB = 16;
+localparam KEY_CMD_INDEX_LSB = 0;
+localparam KEY_VALUE_W = 128;
 localparam LOG_ENTRY_VALID_BIT = 0;
 localparam LOG_ENTRY_REASON_LSB = 4;
 localparam LOG_ENTRY_SOURCE_LSB = 8;

@@ -16,7 +16,8 @@ DROP_LOGGED = 1 << 0
 LOG_OVERFLOW = 1 << 1
 CMD_DONE = 1 << 2
 TIME_STEP = 1 << 3
-IRQ_BITS = DROP_LOGGED | LOG_OVERFLOW | CMD_DONE | TIME_STEP
+KEY_DONE = 1 << 4
+IRQ_BITS = DROP_LOGGED | LOG_OVERFLOW | CMD_DONE | TIME_STEP | KEY_DONE
 
 LOG_DEPTH = 256
 COMMIT_DEPTH = 4
@@ -45,7 +46,7 @@ class Cycle:
         self.time_ns = 0
         self.time_step = False
         self.pop = False  # setup phase of a LOG_POP write
-        self.write = None  # (address, data, strobe) in the access phase of a write
+        self.write = None  # (address, data, strobe) in the first access cycle of a write
 
 
 class LogModel:
@@ -76,7 +77,7 @@ class LogModel:
         self.events = {"pop with write": 0, "pop of full log with write": 0, "pop of empty log": 0,
                        "pop of empty log with write": 0, "lost": 0, "overwrite": 0, "event during clear": 0}
 
-    # register values seen by a transfer whose setup phase is in the coming cycle
+    # register values seen by a transfer whose first access cycle is the coming cycle
     def read(self, address):
         valid, reason, source, state, time = self.entry
         if address == LOG_COUNT:

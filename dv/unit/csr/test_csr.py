@@ -5,8 +5,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, Event, FallingEdge, RisingEdge
 from cocotbext.apb import Apb4Bus, ApbMaster
-from log_model import (CMD_DONE, DROP_LOGGED, IRQ_BITS, LOG_COUNT, LOG_DEPTH, LOG_ENTRY0, LOG_ENTRY1,
-                       LOG_ENTRY2, LOG_LOST, LOG_OVERFLOW, LOG_POP, TIME_STEP, Cycle, LogModel)
+from log_model import (CMD_DONE, DROP_LOGGED, IRQ_BITS, KEY_DONE, LOG_COUNT, LOG_DEPTH, LOG_ENTRY0,
+                       LOG_ENTRY1, LOG_ENTRY2, LOG_LOST, LOG_OVERFLOW, LOG_POP, TIME_STEP, Cycle, LogModel)
 
 # register map as the interface specification lists it
 ID_VALUE = 0x43565947
@@ -27,8 +27,12 @@ ST_GEN = 0x0260
 DROP_BASE = 0x0400
 TXDROP_BASE = 0x0480
 ACCEPT_CNT = 0x04F0
+SEC_BASE = 0x0500
+KEY_VALUE = [0x0600, 0x0604, 0x0608, 0x060C]
+KEY_CMD = 0x0610
 
-INIT_DONE, CMD_BUSY, CMD_VALID, ST_BUSY = 1, 2, 4, 8
+INIT_DONE, CMD_BUSY, CMD_VALID, ST_BUSY, KEY_BUSY = 1, 2, 4, 8, 16
+NUM_PROF = 16
 
 NUM_ETH = 4
 NUM_PORT = 20
@@ -84,6 +88,10 @@ for _profile in range(16):
     RW_REGS[RATE_BASE + 0x10 * _profile + 4] = (0xFFFFFFFF, 0)
     RW_REGS[RATE_BASE + 0x10 * _profile + 8] = (0xFFFFFFFF, 0)
 
+for _profile in range(NUM_PROF):
+    RW_REGS[SEC_BASE + 0x10 * _profile] = (0x003F071F, 0)
+    RW_REGS[SEC_BASE + 0x10 * _profile + 4] = (0xFFFFFFFF, 0)
+
 # command registers are read-write too, but a write may start a command
 CMD_REGS = {TBL_CMD: 0x1FFF0033, ST_CMD: 0x1FFF0003}
 
@@ -94,7 +102,8 @@ RO_REGS = (
     + [ACCEPT_CNT]
     + [LOG_COUNT, LOG_LOST, LOG_ENTRY0, LOG_ENTRY1, LOG_ENTRY2]
 )
-MAPPED = set(RW_REGS) | set(CMD_REGS) | set(RO_REGS) | {IRQ_STATUS, LOG_POP}
+WO_REGS = KEY_VALUE + [KEY_CMD, LOG_POP]
+MAPPED = set(RW_REGS) | set(CMD_REGS) | set(RO_REGS) | set(WO_REGS) | {IRQ_STATUS}
 
 
 def crc_hash(key, poly, init):
@@ -222,12 +231,59 @@ class StateStandIn:
             dut.sta_st_ready.value = int(pending is None and random.random() >= 0.3)
 
 
+class KeyStandIn:
+    """MAC side of the key load port: one load at a time, ready low while a
+    load is pending or being stored, done one cycle when it is stored."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.keys = {}
+        self.loads = []
+        self.delay = (1, 8)
+        self.stall = 0.0
+        self.errors = []
+        dut.mac_key_ready.value = 0
+        dut.mac_key_done.value = 0
+
+    async def run(self):
+        dut = self.dut
+        pending = None
+        busy = 0
+        waiting = None
+        while True:
+            await RisingEdge(dut.clk)
+            dut.mac_key_done.value = 0
+            valid = int(dut.csr_key_valid.value)
+            request = (int(dut.csr_key_index.value), int(dut.csr_key_value.value)) if valid else None
+            if waiting is not None and request != waiting:
+                self.errors.append(f"key request changed while waiting: {waiting} to {request}")
+            if valid and int(dut.mac_key_ready.value):
+                pending = request
+                self.loads.append(request)
+                busy = random.randint(*self.delay)
+                waiting = None
+            else:
+                waiting = request
+                if pending is not None:
+                    busy -= 1
+                    if busy == 0:
+                        index, value = pending
+                        self.keys[index] = value
+                        dut.mac_key_done.value = 1
+                        pending = None
+            dut.mac_key_ready.value = int(pending is None and random.random() >= self.stall)
+
+    def finish(self):
+        assert not self.errors, self.errors[:3]
+
+
 class CsrBench:
     def __init__(self, dut):
         self.dut = dut
         self.log = dut._log
         self.table = TableStandIn(dut)
         self.state = StateStandIn(dut)
+        self.key = KeyStandIn(dut)
         self.apb = None
 
     async def start(self, init=True):
@@ -263,6 +319,7 @@ class CsrBench:
         self.apb.log.setLevel("WARNING")
         cocotb.start_soon(self.table.run())
         cocotb.start_soon(self.state.run())
+        cocotb.start_soon(self.key.run())
         await ClockCycles(dut.clk, 2)
         if init:
             await self.set_init(True)
@@ -308,6 +365,8 @@ async def test_reset_values(dut):
     await bench.expect(ST_GEN, 0, "ST_GEN")
     for addr in RO_REGS[6:]:
         await bench.expect(addr, 0, f"counter {addr:#x}")
+    for addr in WO_REGS:
+        await bench.expect(addr, 0, f"write-only {addr:#x}")
     assert int(dut.init_done.value) == 0
     assert int(dut.irq.value) == 0
 
@@ -317,12 +376,18 @@ async def test_reset_values(dut):
     assert int(dut.cfg_flush_ns.value) == 10000
     assert int(dut.cfg_port_speed.value) == 0xAAAA
     assert int(dut.cfg_tpl_ttl.value) == 0x40404040
+    assert int(dut.cfg_sec_mac_len.value) == sum(3 << (5 * profile) for profile in range(NUM_PROF))
+    assert int(dut.cfg_sec_fresh_len.value) == 0 and int(dut.cfg_sec_fresh_bits.value) == 0
+    assert int(dut.cfg_sec_window.value) == 0
+    assert int(dut.csr_key_valid.value) == 0
 
     # commands before init
     await bench.write(TBL_CMD, 0x00000001, error=True)
     await bench.write(ST_CMD, 0x00000001, error=True)
+    await bench.write(KEY_CMD, 0x00000005, error=True)
     await ClockCycles(dut.clk, 10)
-    assert not bench.table.commands and not bench.state.commands
+    assert not bench.table.commands and not bench.state.commands and not bench.key.loads
+    await bench.expect(IRQ_STATUS, 0, "IRQ_STATUS after refused commands")
     await bench.expect(TBL_CMD, 0, "TBL_CMD after a refused write")
     await bench.expect(ST_CMD, 0, "ST_CMD after a refused write")
 
@@ -373,7 +438,7 @@ async def test_read_write(dut):
             await bench.expect(addr, shadow[addr])
     for addr in addresses:
         await bench.expect(addr, shadow[addr])
-    assert not bench.table.commands and not bench.state.commands
+    assert not bench.table.commands and not bench.state.commands and not bench.key.loads
 
     # configuration outputs
     tun_cfg, tun_flush, tun_ctrl = shadow[0x20], shadow[0x24], shadow[0x28]
@@ -649,7 +714,8 @@ async def test_counters(dut):
         await bench.expect(FREE_CELLS, value, "FREE_CELLS")
 
     # wrap at 2^32: start the accept counter just below
-    dut.u_cnt.accept_count_q.value = 0xFFFFFFFE
+    dut.u_cnt.u_accept.high_q.value = 0xFFFF
+    dut.u_cnt.u_accept.low_q.value = 0xFFFE
     await RisingEdge(dut.clk)
     for _ in range(5):
         dut.sta_ev_valid.value = 1
@@ -694,6 +760,7 @@ async def test_delay_and_rate_outputs(dut):
 # drop log and interrupt
 
 MODELED = (LOG_COUNT, LOG_POP, LOG_ENTRY0, LOG_ENTRY1, LOG_ENTRY2, IRQ_STATUS, IRQ_ENABLE)
+UNMODELLED = CMD_DONE | KEY_DONE
 
 
 class LogMonitor:
@@ -707,6 +774,7 @@ class LogMonitor:
         self.checked_reads = 0
         self.checked_irq = 0
         self.pending_read = None
+        self.setup_seen = False
 
     def error(self, text):
         if len(self.errors) < 20:
@@ -721,34 +789,39 @@ class LogMonitor:
             if not int(dut.rst_n.value):
                 model.reset()
                 self.pending_read = None
+                self.setup_seen = False
                 continue
 
-            # the access phase of a read answers from the setup phase
+            # a read samples the register in the first access cycle and
+            # answers in the cycle with pready
             psel = int(dut.apb_psel.value)
             penable = int(dut.apb_penable.value)
             pwrite = int(dut.apb_pwrite.value)
             paddr = int(dut.apb_paddr.value)
-            if self.pending_read is not None and psel and penable:
+            first_access = bool(psel and penable and self.setup_seen)
+            self.setup_seen = bool(psel and not penable)
+            if self.pending_read is not None and psel and penable and int(dut.apb_pready.value):
                 address, expected = self.pending_read
                 got = int(dut.apb_prdata.value)
-                mask = 0xFFFFFFFF & ~CMD_DONE if address == IRQ_STATUS else 0xFFFFFFFF
+                mask = 0xFFFFFFFF & ~UNMODELLED if address == IRQ_STATUS else 0xFFFFFFFF
                 if (got ^ expected) & mask or int(dut.apb_pslverr.value):
                     self.error(f"read {address:#06x}: {got:#x}, model {expected:#x}")
                 self.checked_reads += 1
-            self.pending_read = None
+                self.pending_read = None
 
-            # irq follows status and enable by one cycle; CMD_DONE is not modelled
-            if not model.irq_enable_used & CMD_DONE:
+            # irq follows status and enable by one cycle; command and key
+            # completions are not modelled
+            if not model.irq_enable_used & UNMODELLED:
                 if int(dut.irq.value) != int(model.irq):
                     self.error(f"irq {int(dut.irq.value)}, model {int(model.irq)}")
                 self.checked_irq += 1
 
             cycle = Cycle()
             if psel and not penable:
-                if not pwrite and paddr in MODELED:
-                    self.pending_read = (paddr, model.read(paddr))
                 cycle.pop = bool(pwrite) and paddr == LOG_POP
-            if psel and penable and pwrite:
+            if first_access and not pwrite and paddr in MODELED:
+                self.pending_read = (paddr, model.read(paddr))
+            if first_access and pwrite:
                 cycle.write = (paddr, int(dut.apb_pwdata.value), int(dut.apb_pstrb.value))
             if int(dut.sta_ev_valid.value) and not int(dut.sta_ev_accept.value):
                 cycle.commit = (int(dut.sta_ev_reason.value), int(dut.sta_ev_source.value),
@@ -841,16 +914,7 @@ class LogBench(CsrBench):
         dut.apb_paddr.value = addr
         dut.apb_pwdata.value = data
         dut.apb_pstrb.value = strobe if write else 0
-        await RisingEdge(dut.clk)
-        dut.apb_penable.value = 1
-        await FallingEdge(dut.clk)
-        value, error = int(dut.apb_prdata.value), int(dut.apb_pslverr.value)
-        await RisingEdge(dut.clk)
-        dut.apb_psel.value = 0
-        dut.apb_penable.value = 0
-        dut.apb_pwrite.value = 0
-        dut.apb_paddr.value = 0
-        return value, error
+        return await finish_transfer(dut)
 
     async def pop(self):
         """Pop and read the entry: (valid, reason, source, state index, time)."""
@@ -867,6 +931,29 @@ class LogBench(CsrBench):
                 return entries
             entries.append(entry[1:])
         raise AssertionError("the log did not run empty")
+
+
+async def finish_transfer(dut, limit=4):
+    """Access phase of a transfer set up in the current cycle: (prdata, pslverr).
+    Checks that the answer comes in the second access cycle, exactly."""
+    await RisingEdge(dut.clk)
+    dut.apb_penable.value = 1
+    cycles = 0
+    while True:
+        await FallingEdge(dut.clk)
+        cycles += 1
+        if int(dut.apb_pready.value):
+            break
+        assert int(dut.apb_prdata.value) == 0 and int(dut.apb_pslverr.value) == 0, "answer before pready"
+        assert cycles < limit, "pready did not come"
+    assert cycles == 2, f"access phase of {cycles} cycles"
+    value, error = int(dut.apb_prdata.value), int(dut.apb_pslverr.value)
+    await RisingEdge(dut.clk)
+    dut.apb_psel.value = 0
+    dut.apb_penable.value = 0
+    dut.apb_pwrite.value = 0
+    dut.apb_paddr.value = 0
+    return value, error
 
 
 def random_commit():
@@ -917,14 +1004,10 @@ async def test_log_first_cycle(dut):
         dut.apb_pwrite.value = 0
         dut.apb_paddr.value = LOG_COUNT
         bench.drive(commit=(1, 3, 77), ingress=(8, 17), egress=1 << 19)
+        transfer = cocotb.start_soon(finish_transfer(dut))
         await RisingEdge(dut.clk)
         bench.idle()
-        dut.apb_penable.value = 1
-        await FallingEdge(dut.clk)
-        assert int(dut.apb_prdata.value) == 0 and int(dut.apb_pslverr.value) == 0, "LOG_COUNT in the first cycle"
-        await RisingEdge(dut.clk)
-        dut.apb_psel.value = 0
-        dut.apb_penable.value = 0
+        assert await transfer == (0, 0), "LOG_COUNT in the first cycle"
         if round_index == 0:
             bench.apb = ApbMaster(Apb4Bus.from_prefix(dut, "apb"), dut.clk)
             bench.apb.return_int = True
@@ -954,14 +1037,7 @@ async def test_log_first_cycle(dut):
     dut.apb_paddr.value = LOG_POP
     dut.apb_pwdata.value = 0xFFFFFFFF
     dut.apb_pstrb.value = 0xF
-    await RisingEdge(dut.clk)
-    dut.apb_penable.value = 1
-    await FallingEdge(dut.clk)
-    assert int(dut.apb_pslverr.value) == 0
-    await RisingEdge(dut.clk)
-    dut.apb_psel.value = 0
-    dut.apb_penable.value = 0
-    dut.apb_pwrite.value = 0
+    assert (await finish_transfer(dut))[1] == 0
     value, error = await bench.raw_transfer(False, LOG_ENTRY0)
     assert (value, error) == (0, 0), "entry after a pop of the empty log"
     await bench.raw_transfer(True, IRQ_ENABLE, 0xF)
@@ -1098,7 +1174,8 @@ async def test_log_lost(dut):
 
     # wrap at 2^32, from a quiet unit
     await ClockCycles(dut.clk, 10)
-    dut.u_log.lost_count_q.value = 0xFFFFFFF0
+    dut.u_log.u_lost.high_q.value = 0xFFFF
+    dut.u_log.u_lost.low_q.value = 0xFFF0
     await RisingEdge(dut.clk)
     lost_before = model.lost
     for _ in range(6):
@@ -1122,6 +1199,9 @@ async def raise_event(bench, bit):
         await ClockCycles(bench.dut.clk, 80)
     elif bit == TIME_STEP:
         await bench.cycle(time_step=1)
+    elif bit == KEY_DONE:
+        await bench.write(KEY_CMD, random.randrange(64))
+        await bench.wait_status_clear(KEY_BUSY)
     else:
         await bench.write(TBL_CMD, 0x2)
         await bench.wait_status_clear(CMD_BUSY)
@@ -1136,10 +1216,10 @@ async def test_irq_bits(dut):
     await bench.start()
     bench.table.delay = (3, 3)
     bench.table.ready_low = 0.0
-    for bit in (DROP_LOGGED, LOG_OVERFLOW, CMD_DONE, TIME_STEP):
-        await bench.write(IRQ_ENABLE, 0xF & ~bit)
+    for bit in (DROP_LOGGED, LOG_OVERFLOW, CMD_DONE, TIME_STEP, KEY_DONE):
+        await bench.write(IRQ_ENABLE, IRQ_BITS & ~bit)
         await bench.drain()
-        await bench.write(IRQ_STATUS, 0xF)
+        await bench.write(IRQ_STATUS, IRQ_BITS)
         await bench.expect(IRQ_STATUS, 0)
         await raise_event(bench, bit)
         status = await bench.read(IRQ_STATUS)
@@ -1178,7 +1258,7 @@ async def test_irq_bits(dut):
         await bench.drain()
 
     # an event in the access phase of the clearing write keeps its bit
-    await bench.write(IRQ_STATUS, 0xF)
+    await bench.write(IRQ_STATUS, IRQ_BITS)
     await bench.cycle(time_step=1)
     await ClockCycles(dut.clk, 3)
     await bench.expect(IRQ_STATUS, TIME_STEP)
@@ -1188,6 +1268,14 @@ async def test_irq_bits(dut):
     await bench.cycle(time_step=1)
     await transfer
     await bench.expect(IRQ_STATUS, TIME_STEP, "TIME_STEP set in the cycle of its clearing write")
+    # in the second access cycle too
+    await FallingEdge(dut.clk)
+    transfer = cocotb.start_soon(bench.raw_transfer(True, IRQ_STATUS, TIME_STEP))
+    await FallingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    await bench.cycle(time_step=1)
+    await transfer
+    await bench.expect(IRQ_STATUS, TIME_STEP, "TIME_STEP set in the answer cycle of its clearing write")
     # in the setup phase it comes before the clear
     await FallingEdge(dut.clk)
     transfer = cocotb.start_soon(bench.raw_transfer(True, IRQ_STATUS, TIME_STEP))
@@ -1266,3 +1354,219 @@ async def test_log_pop_race(dut):
     events = model.events
     assert events["pop of full log with write"] >= 1 and events["pop of empty log with write"] >= 1, events
     bench.monitor.finish()
+
+
+# access timing, security profiles and keys
+
+
+@cocotb.test()
+async def test_apb_timing(dut):
+    """Every access has one wait state; a write is seen by the next transfer, back to back."""
+    bench = LogBench(dut)
+    await bench.start()
+    port_tos = port_reg(1, 0x28)
+    values = [random.getrandbits(32) for _ in range(20)]
+    for value in values:
+        # setup phases straight after the previous transfer, no idle cycle
+        _, error = await bench.raw_transfer(True, SEC_BASE + 0x10 * 7 + 4, value)
+        assert not error
+        got, error = await bench.raw_transfer(False, SEC_BASE + 0x10 * 7 + 4)
+        assert (got, error) == (value, 0), f"SEC_WINDOW 7 read {got:#x} after writing {value:#x}"
+    got, error = await bench.raw_transfer(False, 0x0000)
+    assert (got, error) == (ID_VALUE, 0)
+    got, error = await bench.raw_transfer(False, 0x0018)
+    assert (got, error) == (0, 1), "unmapped read"
+    _, error = await bench.raw_transfer(True, 0x0018, 0xFFFFFFFF)
+    assert error, "unmapped write"
+    _, error = await bench.raw_transfer(True, port_tos, 0x1234, strobe=0x2)
+    assert not error
+    got, _ = await bench.raw_transfer(False, port_tos)
+    assert got == 0x1240, f"TPL_IP with byte 1 written: {got:#x}"
+
+    # the address and data may change outside the setup and access phases
+    dut.apb_paddr.value = 0x0014
+    dut.apb_pwdata.value = 0xFFFFFFFF
+    dut.apb_pwrite.value = 1
+    await ClockCycles(dut.clk, 3)
+    dut.apb_pwrite.value = 0
+    await bench.expect(IRQ_ENABLE, 0, "IRQ_ENABLE after bus activity without psel")
+    bench.monitor.finish()
+
+
+@cocotb.test()
+async def test_setup_in_reset(dut):
+    """Transfers that start while the unit is still in reset are answered, as at the
+    top, where the unit's reset is released two cycles after rst_n. A write whose
+    setup phase is the last cycle of reset takes effect."""
+    bench = CsrBench(dut)
+    await bench.start()
+    for lead, write in ((1, True), (1, False), (2, False), (2, False)):
+        await RisingEdge(dut.clk)
+        dut.rst_n.value = 0
+        await ClockCycles(dut.clk, 3)
+        value = random.getrandbits(32)
+        dut.apb_psel.value = 1
+        dut.apb_penable.value = 0
+        dut.apb_pwrite.value = int(write)
+        dut.apb_paddr.value = 0x0024
+        dut.apb_pwdata.value = value
+        dut.apb_pstrb.value = 0xF
+        transfer = cocotb.start_soon(finish_transfer(dut))
+        await ClockCycles(dut.clk, lead)
+        dut.rst_n.value = 1
+        got, error = await transfer
+        assert not error
+        if write:
+            await bench.expect(0x0024, value, "TUN_FLUSH written in the last cycle of reset")
+        else:
+            assert got == 10000, f"TUN_FLUSH read {lead} cycles before the end of reset: {got:#x}"
+
+
+def sec_limits(mac_len, fresh_len, fresh_bits):
+    """Profile fields as the hardware uses them (interface specification, Registers)."""
+    mac_len = min(max(mac_len, 3), 16)
+    fresh_len = min(fresh_len, 4)
+    return mac_len, fresh_len, min(fresh_bits, 8 * fresh_len)
+
+
+def sec_outputs(dut, profile):
+    def field(name, width):
+        return (int(getattr(dut, name).value) >> (profile * width)) & ((1 << width) - 1)
+
+    return (field("cfg_sec_mac_len", 5), field("cfg_sec_fresh_len", 3), field("cfg_sec_fresh_bits", 6),
+            field("cfg_sec_window", 32))
+
+
+@cocotb.test()
+async def test_security_profiles(dut):
+    """SEC_CFG and SEC_WINDOW read back as written; the outputs carry the limited values
+    from the first cycle after the write transfer."""
+    bench = CsrBench(dut)
+    await bench.start()
+    shadow = {profile: [0, 0] for profile in range(NUM_PROF)}
+    cases = [(mac, fresh, bits) for mac in range(32) for fresh in range(8) for bits in (0, 8 * fresh, 8 * fresh + 1)]
+    cases = [case for case in cases if case[2] < 64]
+    random.shuffle(cases)
+    cases = cases[:300] + [(0, 0, 63), (2, 7, 63), (3, 4, 32), (16, 4, 33), (17, 5, 40), (31, 1, 9), (1, 0, 1)]
+    for index, (mac, fresh, bits) in enumerate(cases):
+        profile = index % NUM_PROF
+        window = random.getrandbits(32)
+        word = mac | fresh << 8 | bits << 16
+        junk = random.getrandbits(32) & ~0x003F071F
+        await bench.write(SEC_BASE + 0x10 * profile, word | junk)
+        await bench.write(SEC_BASE + 0x10 * profile + 4, window)
+        shadow[profile] = [word, window]
+        await FallingEdge(dut.clk)
+        expected = sec_limits(mac, fresh, bits) + (window,)
+        seen = sec_outputs(dut, profile)
+        assert seen == expected, f"profile {profile}: wrote {(mac, fresh, bits)}, outputs {seen}, expected {expected}"
+        if index % 5 == 0:
+            await bench.expect(SEC_BASE + 0x10 * profile, word, f"SEC_CFG {profile} reads back as written")
+
+    # byte strobes, and every profile independent
+    for _ in range(100):
+        profile = random.randrange(NUM_PROF)
+        offset = random.choice([0, 4])
+        data, strobe = random.getrandbits(32), random.getrandbits(4)
+        await bench.write(SEC_BASE + 0x10 * profile + offset, data, strobe)
+        mask = 0x003F071F if offset == 0 else 0xFFFFFFFF
+        shadow[profile][offset // 4] = strobe_merge(shadow[profile][offset // 4], data, strobe) & mask
+    await ClockCycles(dut.clk, 2)
+    for profile in range(NUM_PROF):
+        word, window = shadow[profile]
+        await bench.expect(SEC_BASE + 0x10 * profile, word)
+        await bench.expect(SEC_BASE + 0x10 * profile + 4, window)
+        expected = sec_limits(word & 0x1F, word >> 8 & 7, word >> 16 & 0x3F) + (window,)
+        assert sec_outputs(dut, profile) == expected, f"profile {profile} after strobed writes"
+
+    # the block ends at profile 15: the rest of each stride is unmapped
+    for profile in range(NUM_PROF):
+        for offset in (0x8, 0xC):
+            assert await bench.read(SEC_BASE + 0x10 * profile + offset, error=True) == 0
+    assert not bench.key.loads
+
+
+@cocotb.test()
+async def test_key_load(dut):
+    """KEY_VALUE and KEY_CMD load keys through the handshake; both read zero; a load
+    while busy is refused; KEY_BUSY and KEY_DONE follow the MAC side."""
+    bench = CsrBench(dut)
+    await bench.start()
+    key = bench.key
+    value_words = [0, 0, 0, 0]
+
+    async def write_value(strobes=True):
+        for word in random.sample(range(4), 4):
+            data = random.getrandbits(32)
+            strobe = random.choice([0xF, 0xF, random.getrandbits(4)]) if strobes else 0xF
+            await bench.write(KEY_VALUE[word], data, strobe)
+            value_words[word] = strobe_merge(value_words[word], data, strobe)
+
+    def value():
+        return sum(word << (32 * index) for index, word in enumerate(value_words))
+
+    # plain loads, with the MAC side stalling now and then
+    key.stall = 0.3
+    await bench.write(IRQ_ENABLE, KEY_DONE)
+    expected = []
+    for _ in range(25):
+        await write_value()
+        index = random.randrange(64)
+        for addr in WO_REGS:
+            await bench.expect(addr, 0, f"write-only {addr:#x}")
+        await bench.write(KEY_CMD, index | random.getrandbits(26) << 6)
+        expected.append((index, value()))
+        status = await bench.wait_status_clear(KEY_BUSY)
+        assert status == INIT_DONE, f"STATUS {status:#x} after a key load"
+        await ClockCycles(dut.clk, 2)
+        assert int(dut.irq.value) == 1, "no irq after KEY_DONE"
+        await bench.expect(IRQ_STATUS, KEY_DONE)
+        await bench.write(IRQ_STATUS, KEY_DONE)
+        await bench.expect(IRQ_STATUS, 0)
+    assert key.loads == expected, "keys handed to the MAC side"
+
+    # a slow MAC side: a second KEY_CMD is refused, KEY_VALUE writes do not touch the pending key
+    key.delay = (40, 60)
+    key.stall = 0.0
+    for stall_first in (False, True):
+        before = len(key.loads)
+        await write_value(strobes=False)
+        first = (random.randrange(64), value())
+        if stall_first:
+            # ready held low: the request waits with its index and value unchanged
+            key.stall = 1.0
+        await bench.write(KEY_CMD, first[0])
+        status = await bench.read(STATUS)
+        assert status & KEY_BUSY, "KEY_BUSY after KEY_CMD"
+        await write_value()
+        await bench.write(KEY_CMD, random.randrange(64), error=True)
+        await bench.expect(KEY_CMD, 0)
+        assert await bench.read(STATUS) & KEY_BUSY
+        await bench.expect(IRQ_STATUS, 0, "no KEY_DONE before the key is stored")
+        if stall_first:
+            await ClockCycles(dut.clk, 30)
+            assert int(dut.csr_key_valid.value) == 1, "request dropped while ready is low"
+            key.stall = 0.0
+        await bench.wait_status_clear(KEY_BUSY, limit=100)
+        assert key.loads[before:] == [first], f"loads {key.loads[before:]}, expected {[first]}"
+        await bench.expect(IRQ_STATUS, KEY_DONE)
+        await bench.write(IRQ_STATUS, KEY_DONE)
+
+        # the value written while busy is the one the next load takes
+        key.delay = (1, 3)
+        index = random.randrange(64)
+        await bench.write(KEY_CMD, index)
+        await bench.wait_status_clear(KEY_BUSY)
+        assert key.loads[-1] == (index, value())
+        await bench.write(IRQ_STATUS, KEY_DONE)
+        key.delay = (40, 60)
+
+    # a table command and a key load run side by side
+    key.delay = (20, 20)
+    await bench.write(KEY_CMD, 9)
+    await bench.write(TBL_CMD, 0x2)
+    status = await bench.read(STATUS)
+    assert status & KEY_BUSY
+    await bench.wait_status_clear(KEY_BUSY | CMD_BUSY, limit=100)
+    await bench.expect(IRQ_STATUS, KEY_DONE | CMD_DONE)
+    key.finish()

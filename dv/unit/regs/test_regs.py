@@ -155,6 +155,19 @@ def test_arrayed_registers(includes, header):
         expected[f"CVY_ST_CMD({op}u, {index}u)"] = word
     for way, slot, row in [(0, 0, 0), (0, 1, 5), (1, 0, 2047), (1, 1, 2047)]:
         expected[f"CVY_EXACT_INDEX({way}u, {slot}u, {row}u)"] = way * 4096 + slot * 2048 + row
+    for profile in range(defs["NUM_PROF"]):
+        for name in ("REG_RATE_MODE", "REG_RATE_COST", "REG_RATE_BURST"):
+            address = regs["REG_RATE_BASE"] + profile * regs["REG_RATE_STRIDE"] + regs[name]
+            expected[f"CVY_RATE_REG({profile}u, CVY_{name})"] = address
+        for name in ("REG_SEC_CFG", "REG_SEC_WINDOW"):
+            address = regs["REG_SEC_BASE"] + profile * regs["REG_SEC_STRIDE"] + regs[name]
+            expected[f"CVY_SEC_REG({profile}u, CVY_{name})"] = address
+    for mac_len, fresh_len, fresh_bits in [(3, 0, 0), (16, 4, 32), (31, 7, 63), (8, 2, 12)]:
+        word = (mac_len << regs["SEC_CFG_MAC_LEN_LSB"]) | (fresh_len << regs["SEC_CFG_FRESH_LEN_LSB"])
+        expected[f"CVY_SEC_CFG({mac_len}u, {fresh_len}u, {fresh_bits}u)"] = (
+            word | fresh_bits << regs["SEC_CFG_FRESH_BITS_LSB"])
+    for index in (0, 17, 63):
+        expected[f"CVY_KEY_CMD({index}u)"] = index << regs["KEY_CMD_INDEX_LSB"]
     values = evaluate(tmp_path, list(expected))
     wrong = {text: (values[text], value) for text, value in expected.items() if values[text] != value}
     assert not wrong, f"arrayed register macros (header, expected): {wrong}"
@@ -166,7 +179,7 @@ def test_map_has_no_overlap(includes):
     singles = [
         name
         for name in regs
-        if name.startswith("REG_") and "PORT" not in name and "TPL" not in name and "RATE" not in name
+        if name.startswith("REG_") and not any(block in name for block in ("PORT", "TPL", "RATE", "SEC"))
     ]
     for name in singles:
         if name.endswith("_BASE"):
@@ -184,6 +197,14 @@ def test_map_has_no_overlap(includes):
             address = regs["REG_RATE_BASE"] + profile * regs["REG_RATE_STRIDE"] + regs[name]
             addresses.setdefault(address, []).append(f"{name}[{profile}]")
     assert max(regs[name] for name in rate_regs) < regs["REG_RATE_STRIDE"]
+    sec_regs = ["REG_SEC_CFG", "REG_SEC_WINDOW"]
+    assert sorted(name for name in regs if name.startswith("REG_SEC_")) == sorted(
+        sec_regs + ["REG_SEC_BASE", "REG_SEC_STRIDE"])
+    for profile in range(defs["NUM_PROF"]):
+        for name in sec_regs:
+            address = regs["REG_SEC_BASE"] + profile * regs["REG_SEC_STRIDE"] + regs[name]
+            addresses.setdefault(address, []).append(f"{name}[{profile}]")
+    assert max(regs[name] for name in sec_regs) < regs["REG_SEC_STRIDE"]
     for klass in range(defs["DELAY_CLASSES"]):
         addresses.setdefault(regs["REG_DELAY_BASE"] + 4 * klass, []).append(f"DELAY[{klass}]")
     for reason in range(1, defs["RSN_EGR_FULL"] + 1):
@@ -235,5 +256,29 @@ def test_log_registers(includes):
 def test_irq_bits(includes):
     regs, _ = includes
     bits = {name: value for name, value in regs.items() if name.startswith("IRQ_") and name.endswith("_BIT")}
-    assert sorted(bits) == ["IRQ_CMD_DONE_BIT", "IRQ_DROP_LOGGED_BIT", "IRQ_LOG_OVERFLOW_BIT", "IRQ_TIME_STEP_BIT"]
-    assert sorted(bits.values()) == [0, 1, 2, 3], bits
+    assert sorted(bits) == ["IRQ_CMD_DONE_BIT", "IRQ_DROP_LOGGED_BIT", "IRQ_KEY_DONE_BIT", "IRQ_LOG_OVERFLOW_BIT",
+                            "IRQ_TIME_STEP_BIT"]
+    assert sorted(bits.values()) == [0, 1, 2, 3, 4], bits
+
+
+def test_security_registers(includes):
+    regs, defs = includes
+    # the interface specification places profile n at 0x0500 + 0x10 n and the key block at 0x0600
+    assert (regs["REG_SEC_BASE"], regs["REG_SEC_STRIDE"]) == (0x0500, 0x0010)
+    assert (regs["REG_SEC_CFG"], regs["REG_SEC_WINDOW"]) == (0x0000, 0x0004)
+    keys = [regs[f"REG_KEY_VALUE{word}"] for word in range(4)]
+    assert keys == [0x0600, 0x0604, 0x0608, 0x060C]
+    assert regs["REG_KEY_CMD"] == 0x0610
+    assert regs["STATUS_KEY_BUSY_BIT"] == 4 and regs["IRQ_KEY_DONE_BIT"] == 4
+    assert regs["REG_SEC_BASE"] + defs["NUM_PROF"] * regs["REG_SEC_STRIDE"] <= keys[0]
+
+    # SEC_CFG fields are disjoint, in 32 bits, and as wide as the shared widths
+    fields = {
+        "MAC_LEN": (regs["SEC_CFG_MAC_LEN_LSB"], defs["MAC_LEN_W"]),
+        "FRESH_LEN": (regs["SEC_CFG_FRESH_LEN_LSB"], defs["FRESH_LEN_W"]),
+        "FRESH_BITS": (regs["SEC_CFG_FRESH_BITS_LSB"], defs["FRESH_BITS_W"]),
+    }
+    assert fields == {"MAC_LEN": (0, 5), "FRESH_LEN": (8, 3), "FRESH_BITS": (16, 6)}
+    assert defs["MAC_LEN_MAX"] < 1 << defs["MAC_LEN_W"]
+    assert 8 * defs["FRESH_LEN_MAX"] < 1 << defs["FRESH_BITS_W"]
+    assert defs["NUM_KEY"] == 1 << defs["KEY_IDX_W"]
