@@ -6,3 +6,4 @@
 -f rtl/rel/rel_chk.f
 -f rtl/egr/egr_chk.f
 -f rtl/csr/csr_chk.f
+-f rtl/mac/mac_chk.f

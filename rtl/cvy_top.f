@@ -7,4 +7,5 @@
 -f rtl/rel/rel.f
 -f rtl/egr/egr.f
 -f rtl/csr/csr.f
+-f rtl/mac/mac.f
 rtl/top/cvy_top.v

@@ -88,7 +88,9 @@ module cvy_top (
 );
 
   `include "cvy_defs.vh"
+  `include "cvy_regs.vh"
 
+  localparam ROUTE_COUNT_W = 32;
 
   input wire clk;
   input wire rst_n;
@@ -226,6 +228,10 @@ module cvy_top (
   wire [NUM_PROF*RATE_MODE_W-1:0] cfg_rate_mode;
   wire [NUM_PROF*RATE_COST_W-1:0] cfg_rate_cost;
   wire [NUM_PROF*RATE_BURST_W-1:0] cfg_rate_burst;
+  wire [NUM_PROF*MAC_LEN_W-1:0] cfg_sec_mac_len;
+  wire [NUM_PROF*FRESH_LEN_W-1:0] cfg_sec_fresh_len;
+  wire [NUM_PROF*FRESH_BITS_W-1:0] cfg_sec_fresh_bits;
+  wire [NUM_PROF*WINDOW_W-1:0] cfg_sec_window;
 
   // ingress to buffer
   wire [EPOCH_W-1:0] epoch;
@@ -314,11 +320,52 @@ module cvy_top (
   wire [PORT_W-1:0] sta_ev_source;
   wire [STATE_IDX_W-1:0] sta_ev_state_idx;
 
+  // route counters
+  wire sta_cnt_swap;
+  wire sta_cnt_rd_done;
+  wire [ROUTE_COUNT_W-1:0] sta_cnt_rd_accept;
+  wire [ROUTE_COUNT_W-1:0] sta_cnt_rd_drop;
+  wire unused_route_counts;
+
+  // message authentication
+  wire sta_mac_req_valid;
+  wire [CHAN_W-1:0] sta_mac_req_chan;
+  wire [TAG_W-1:0] sta_mac_req_tag;
+  wire sta_mac_req_replay;
+  wire [CELL_IDX_W-1:0] sta_mac_req_handle;
+  wire [LEN_W-1:0] sta_mac_req_len;
+  wire [MAC_LEN_W-1:0] sta_mac_req_mac_len;
+  wire [FRESH_LEN_W-1:0] sta_mac_req_fresh_len;
+  wire [FRESH_BITS_W-1:0] sta_mac_req_fresh_bits;
+  wire [WINDOW_W-1:0] sta_mac_req_window;
+  wire [KEY_IDX_W-1:0] sta_mac_req_key_idx;
+  wire [DATA_ID_W-1:0] sta_mac_req_data_id;
+  wire [FRESH_W-1:0] sta_mac_req_ref;
+  wire [NUM_CHAN-1:0] mac_req_room;
+  wire mac_res_valid;
+  wire [CHAN_W-1:0] mac_res_chan;
+  wire [TAG_W-1:0] mac_res_tag;
+  wire mac_res_replay;
+  wire mac_res_pass;
+  wire [REASON_W-1:0] mac_res_reason;
+  wire [FRESH_W-1:0] mac_res_fresh;
+  wire [FRESH_W-1:0] mac_res_ref;
+  wire mac_cand_valid;
+  wire [CHAN_W-1:0] mac_cand_chan;
+  wire [TAG_W-1:0] mac_cand_tag;
+  wire [FRESH_W-1:0] mac_cand_fresh;
+  wire mac_cand_use;
+  wire csr_key_valid;
+  wire mac_key_ready;
+  wire [KEY_IDX_W-1:0] csr_key_index;
+  wire [KEY_VALUE_W-1:0] csr_key_value;
+  wire mac_key_done;
+
   // release to egress
   wire [NUM_PORT-1:0] rel_enq_valid;
   wire [NUM_PORT*ENQ_W-1:0] rel_enq_entry;
 
-  // egress to buffer
+  // cell reads of the egress and the MAC unit, shared buffer read port
   wire egr_rd_req_valid;
   wire egr_rd_req_ready;
   wire [CELL_IDX_W-1:0] egr_rd_req_cell;
@@ -327,6 +374,24 @@ module cvy_top (
   wire [RD_TAG_W-1:0] buf_rd_rsp_tag;
   wire [CELL_W-1:0] buf_rd_rsp_data;
   wire [CELL_IDX_W-1:0] buf_rd_rsp_next;
+  wire mac_rd_req_valid;
+  wire mac_rd_req_ready;
+  wire [CELL_IDX_W-1:0] mac_rd_req_cell;
+  wire [RD_TAG_W-1:0] mac_rd_req_tag;
+  wire buf_mac_rsp_valid;
+  wire [RD_TAG_W-1:0] buf_mac_rsp_tag;
+  wire [CELL_W-1:0] buf_mac_rsp_data;
+  wire [CELL_IDX_W-1:0] buf_mac_rsp_next;
+  wire mux_rd_req_valid;
+  wire buf_rd_req_ready;
+  wire [CELL_IDX_W-1:0] mux_rd_req_cell;
+  wire [RD_TAG_W-1:0] mux_rd_req_tag;
+  wire buf_cell_rsp_valid;
+  wire [RD_TAG_W-1:0] buf_cell_rsp_tag;
+  wire [CELL_W-1:0] buf_cell_rsp_data;
+  wire [CELL_IDX_W-1:0] buf_cell_rsp_next;
+
+  // egress to buffer
   wire egr_desc_rd_valid;
   wire egr_desc_rd_ready;
   wire [CELL_IDX_W-1:0] egr_desc_rd_handle;
@@ -340,6 +405,10 @@ module cvy_top (
   wire [PORT_W-1:0] egr_ref_dec_count;
   wire [NUM_PORT-1:0] egr_drop_valid;
   wire [NUM_PORT-1:0] egr_sent_valid;
+
+  // The register unit has no route counter registers yet, so no snapshot or
+  // route read is requested and the answers are not used.
+  assign unused_route_counts = ^{sta_cnt_swap, sta_cnt_rd_done, sta_cnt_rd_accept, sta_cnt_rd_drop};
 
   // per-port stream gathering
   assign eth_rx_tdata = {eth3_rx_tdata, eth2_rx_tdata, eth1_rx_tdata, eth0_rx_tdata};
@@ -467,6 +536,26 @@ module cvy_top (
       .egr_ref_dec_ready(egr_ref_dec_ready),
       .egr_ref_dec_handle(egr_ref_dec_handle),
       .egr_ref_dec_count(egr_ref_dec_count),
+      .egr_rd_req_valid(mux_rd_req_valid),
+      .egr_rd_req_ready(buf_rd_req_ready),
+      .egr_rd_req_cell(mux_rd_req_cell),
+      .egr_rd_req_tag(mux_rd_req_tag),
+      .buf_rd_rsp_valid(buf_cell_rsp_valid),
+      .buf_rd_rsp_tag(buf_cell_rsp_tag),
+      .buf_rd_rsp_data(buf_cell_rsp_data),
+      .buf_rd_rsp_next(buf_cell_rsp_next),
+      .egr_desc_rd_valid(egr_desc_rd_valid),
+      .egr_desc_rd_ready(egr_desc_rd_ready),
+      .egr_desc_rd_handle(egr_desc_rd_handle),
+      .egr_desc_rd_tag(egr_desc_rd_tag),
+      .buf_desc_rsp_valid(buf_desc_rsp_valid),
+      .buf_desc_rsp_tag(buf_desc_rsp_tag),
+      .buf_desc_rsp_data(buf_desc_rsp_data)
+  );
+
+  cvy_buf_rdmux u_rdmux (
+      .clk(clk),
+      .rst_n(rst_sync_n),
       .egr_rd_req_valid(egr_rd_req_valid),
       .egr_rd_req_ready(egr_rd_req_ready),
       .egr_rd_req_cell(egr_rd_req_cell),
@@ -475,13 +564,22 @@ module cvy_top (
       .buf_rd_rsp_tag(buf_rd_rsp_tag),
       .buf_rd_rsp_data(buf_rd_rsp_data),
       .buf_rd_rsp_next(buf_rd_rsp_next),
-      .egr_desc_rd_valid(egr_desc_rd_valid),
-      .egr_desc_rd_ready(egr_desc_rd_ready),
-      .egr_desc_rd_handle(egr_desc_rd_handle),
-      .egr_desc_rd_tag(egr_desc_rd_tag),
-      .buf_desc_rsp_valid(buf_desc_rsp_valid),
-      .buf_desc_rsp_tag(buf_desc_rsp_tag),
-      .buf_desc_rsp_data(buf_desc_rsp_data)
+      .mac_rd_req_valid(mac_rd_req_valid),
+      .mac_rd_req_ready(mac_rd_req_ready),
+      .mac_rd_req_cell(mac_rd_req_cell),
+      .mac_rd_req_tag(mac_rd_req_tag),
+      .buf_mac_rsp_valid(buf_mac_rsp_valid),
+      .buf_mac_rsp_tag(buf_mac_rsp_tag),
+      .buf_mac_rsp_data(buf_mac_rsp_data),
+      .buf_mac_rsp_next(buf_mac_rsp_next),
+      .mux_rd_req_valid(mux_rd_req_valid),
+      .buf_rd_req_ready(buf_rd_req_ready),
+      .mux_rd_req_cell(mux_rd_req_cell),
+      .mux_rd_req_tag(mux_rd_req_tag),
+      .buf_cell_rsp_valid(buf_cell_rsp_valid),
+      .buf_cell_rsp_tag(buf_cell_rsp_tag),
+      .buf_cell_rsp_data(buf_cell_rsp_data),
+      .buf_cell_rsp_next(buf_cell_rsp_next)
   );
 
   cvy_lkp u_lkp (
@@ -518,6 +616,10 @@ module cvy_top (
       .cfg_rate_mode(cfg_rate_mode),
       .cfg_rate_cost(cfg_rate_cost),
       .cfg_rate_burst(cfg_rate_burst),
+      .cfg_sec_mac_len(cfg_sec_mac_len),
+      .cfg_sec_fresh_len(cfg_sec_fresh_len),
+      .cfg_sec_fresh_bits(cfg_sec_fresh_bits),
+      .cfg_sec_window(cfg_sec_window),
       .ing_key_valid(ing_key_valid),
       .ing_key(ing_key),
       .ing_key_stamp(ing_key_stamp),
@@ -561,7 +663,86 @@ module cvy_top (
       .sta_ev_accept(sta_ev_accept),
       .sta_ev_reason(sta_ev_reason),
       .sta_ev_source(sta_ev_source),
-      .sta_ev_state_idx(sta_ev_state_idx)
+      .sta_ev_state_idx(sta_ev_state_idx),
+      .csr_cnt_snap(1'b0),
+      .csr_cnt_rd_valid(1'b0),
+      .csr_cnt_rd_index({STATE_IDX_W{1'b0}}),
+      .sta_cnt_swap(sta_cnt_swap),
+      .sta_cnt_rd_done(sta_cnt_rd_done),
+      .sta_cnt_rd_accept(sta_cnt_rd_accept),
+      .sta_cnt_rd_drop(sta_cnt_rd_drop),
+      .sta_mac_req_valid(sta_mac_req_valid),
+      .sta_mac_req_chan(sta_mac_req_chan),
+      .sta_mac_req_tag(sta_mac_req_tag),
+      .sta_mac_req_replay(sta_mac_req_replay),
+      .sta_mac_req_handle(sta_mac_req_handle),
+      .sta_mac_req_len(sta_mac_req_len),
+      .sta_mac_req_mac_len(sta_mac_req_mac_len),
+      .sta_mac_req_fresh_len(sta_mac_req_fresh_len),
+      .sta_mac_req_fresh_bits(sta_mac_req_fresh_bits),
+      .sta_mac_req_window(sta_mac_req_window),
+      .sta_mac_req_key_idx(sta_mac_req_key_idx),
+      .sta_mac_req_data_id(sta_mac_req_data_id),
+      .sta_mac_req_ref(sta_mac_req_ref),
+      .mac_req_room(mac_req_room),
+      .mac_res_valid(mac_res_valid),
+      .mac_res_chan(mac_res_chan),
+      .mac_res_tag(mac_res_tag),
+      .mac_res_replay(mac_res_replay),
+      .mac_res_pass(mac_res_pass),
+      .mac_res_reason(mac_res_reason),
+      .mac_res_fresh(mac_res_fresh),
+      .mac_res_ref(mac_res_ref),
+      .mac_cand_valid(mac_cand_valid),
+      .mac_cand_chan(mac_cand_chan),
+      .mac_cand_tag(mac_cand_tag),
+      .mac_cand_fresh(mac_cand_fresh),
+      .mac_cand_use(mac_cand_use)
+  );
+
+  cvy_mac u_mac (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .sta_mac_req_valid(sta_mac_req_valid),
+      .sta_mac_req_chan(sta_mac_req_chan),
+      .sta_mac_req_tag(sta_mac_req_tag),
+      .sta_mac_req_replay(sta_mac_req_replay),
+      .sta_mac_req_handle(sta_mac_req_handle),
+      .sta_mac_req_len(sta_mac_req_len),
+      .sta_mac_req_mac_len(sta_mac_req_mac_len),
+      .sta_mac_req_fresh_len(sta_mac_req_fresh_len),
+      .sta_mac_req_fresh_bits(sta_mac_req_fresh_bits),
+      .sta_mac_req_window(sta_mac_req_window),
+      .sta_mac_req_key_idx(sta_mac_req_key_idx),
+      .sta_mac_req_data_id(sta_mac_req_data_id),
+      .sta_mac_req_ref(sta_mac_req_ref),
+      .mac_req_room(mac_req_room),
+      .mac_res_valid(mac_res_valid),
+      .mac_res_chan(mac_res_chan),
+      .mac_res_tag(mac_res_tag),
+      .mac_res_replay(mac_res_replay),
+      .mac_res_pass(mac_res_pass),
+      .mac_res_reason(mac_res_reason),
+      .mac_res_fresh(mac_res_fresh),
+      .mac_res_ref(mac_res_ref),
+      .mac_cand_valid(mac_cand_valid),
+      .mac_cand_chan(mac_cand_chan),
+      .mac_cand_tag(mac_cand_tag),
+      .mac_cand_fresh(mac_cand_fresh),
+      .mac_cand_use(mac_cand_use),
+      .mac_rd_req_valid(mac_rd_req_valid),
+      .mac_rd_req_ready(mac_rd_req_ready),
+      .mac_rd_req_cell(mac_rd_req_cell),
+      .mac_rd_req_tag(mac_rd_req_tag),
+      .buf_mac_rsp_valid(buf_mac_rsp_valid),
+      .buf_mac_rsp_tag(buf_mac_rsp_tag),
+      .buf_mac_rsp_data(buf_mac_rsp_data),
+      .buf_mac_rsp_next(buf_mac_rsp_next),
+      .csr_key_valid(csr_key_valid),
+      .csr_key_index(csr_key_index),
+      .csr_key_value(csr_key_value),
+      .mac_key_ready(mac_key_ready),
+      .mac_key_done(mac_key_done)
   );
 
   cvy_rel u_rel (
@@ -692,6 +873,10 @@ module cvy_top (
       .cfg_rate_mode(cfg_rate_mode),
       .cfg_rate_cost(cfg_rate_cost),
       .cfg_rate_burst(cfg_rate_burst),
+      .cfg_sec_mac_len(cfg_sec_mac_len),
+      .cfg_sec_fresh_len(cfg_sec_fresh_len),
+      .cfg_sec_fresh_bits(cfg_sec_fresh_bits),
+      .cfg_sec_window(cfg_sec_window),
       .csr_tbl_valid(csr_tbl_valid),
       .lkp_tbl_ready(lkp_tbl_ready),
       .csr_tbl_op(csr_tbl_op),
@@ -715,6 +900,11 @@ module cvy_top (
       .sta_st_rd_fresh(sta_st_rd_fresh),
       .sta_st_rd_rate_time(sta_st_rd_rate_time),
       .sta_st_rd_gen(sta_st_rd_gen),
+      .csr_key_valid(csr_key_valid),
+      .mac_key_ready(mac_key_ready),
+      .csr_key_index(csr_key_index),
+      .csr_key_value(csr_key_value),
+      .mac_key_done(mac_key_done),
       .sta_ev_valid(sta_ev_valid),
       .sta_ev_accept(sta_ev_accept),
       .sta_ev_reason(sta_ev_reason),
