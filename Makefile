@@ -7,7 +7,8 @@ RTL_UNITS := ing buf lkp sta rel egr csr
 # units with lists of their own that the top does not instantiate yet
 EXTRA_UNITS := mac
 ALL_UNITS := $(RTL_UNITS) $(EXTRA_UNITS)
-MUTANT_UNITS ?= sta
+# units whose mutation rows run in ci; ing and lkp each hold a row that no test can expose
+MUTANT_UNITS ?= buf egr
 
 # units that must have a testbench of their own, besides every folder of
 # dv/unit; the egress unit is tested whole by the egr_eth testbench
@@ -62,8 +63,9 @@ help:
 	@echo "make test                        every unit and top-level test"
 	@echo "make lint                        Verilator and slang on every file list"
 	@echo "make elab                        synthesis front end on the whole design"
-	@echo "make ci                          lint, elab and test"
+	@echo "make ci                          lint, elab, test and mutants"
 	@echo "make mutants                     mutation runs of units $(MUTANT_UNITS)"
+	@echo "make mutant-proofs               equivalence proofs of the waived mutation rows"
 	@echo "make model                       protocol models"
 	@echo "make venv                        Python environment in $(VENV)"
 	@echo "make versions                    versions of every tool"
@@ -130,10 +132,17 @@ VERILATOR_SIM_FLAGS := --vpi --public-flat-rw --prefix Vtop -o Vtop --timescale 
 	-Wno-fatal -Wno-lint -Wno-style
 # start values of every variable: 0 zeros, 1 ones, 2 drawn from the seed
 VERILATOR_RESET_VALUES ?= 2
+# Verilator stops at its first $error unless given a limit, which would fail
+# every later test of the run with the one that set it off.
+VERILATOR_ERROR_LIMIT ?= 1000
+verilator_run_flags = +verilator+seed+$(SEED) +verilator+rand+reset+$(VERILATOR_RESET_VALUES) \
+	+verilator+error+limit+$(VERILATOR_ERROR_LIMIT) +verilator+coverage+file+$(1)/coverage.dat
 
 run-unit-verilator-%: run = $(BUILD)/unit-verilator/$*
 run-unit-verilator-%: venv-ready
 	@rm -rf $(run) && mkdir -p $(run)
+	@if [ $(call unit_kind,$*) = pytest ]; then \
+	  echo "unit $*: runs under pytest and has no toplevel for Verilator" | tee $(run)/sim.log >&2; exit 1; fi
 	@$(call require,dv/unit/$*/test_$*.py rtl/include $(call unit_inputs,$*),$(run)/sim.log)
 	@$(call file_list,$(call unit_inputs,$*),$(run))
 	@echo "unit $*: $(call unit_top,$*) on Verilator, seed $(SEED)"
@@ -143,8 +152,7 @@ run-unit-verilator-%: venv-ready
 	  -f $(run)/files.f $(COCOTB_SHARE)/lib/verilator/verilator.cpp > $(run)/build.log 2>&1 \
 	  || { tail -n 40 $(run)/build.log; exit 1; }
 	@$(call run_logged,$(run),env $(call cocotb_env,$(call unit_top,$*),test_$*,$(run),dv/unit/$*) \
-	  $(run)/obj/Vtop +verilator+seed+$(SEED) +verilator+rand+reset+$(VERILATOR_RESET_VALUES) \
-	  +verilator+coverage+file+$(run)/coverage.dat)
+	  $(run)/obj/Vtop $(call verilator_run_flags,$(run)))
 	@if [ -f $(run)/coverage.dat ]; then \
 	  verilator_coverage --annotate $(run)/annotated $(run)/coverage.dat | grep -E '^ +(line|branch) ' || true; fi
 
@@ -222,15 +230,23 @@ elab:
 	@echo "elab passed"
 
 .PHONY: ci
-ci: lint elab test
+ci: lint elab test mutants
 
 # mutation runs of the table rows whose unit is enabled
 
 .PHONY: mutants
 mutants: venv-ready
 	@$(call require,dv/mutants/mutants.tsv)
-	@$(VENV_PYTHON) scripts/mutants.py run --units "$(MUTANT_UNITS)" --seed $(SEED) \
-	  --timeout $(RUN_TIMEOUT) --jobs $(JOBS) --error-pattern '$(SIM_ERROR_PATTERN)'
+	@start=$$(date +%s); status=0; \
+	$(VENV_PYTHON) scripts/mutants.py run --units "$(MUTANT_UNITS)" --seed $(SEED) --work $(BUILD)/mutants \
+	  --timeout $(RUN_TIMEOUT) --jobs $(JOBS) --error-pattern '$(SIM_ERROR_PATTERN)' || status=$$?; \
+	echo "mutation runs: $$(( $$(date +%s) - start )) s"; \
+	exit $$status
+
+.PHONY: mutant-proofs
+mutant-proofs: venv-ready
+	@$(call require,dv/mutants/mutants.tsv)
+	@$(VENV_PYTHON) scripts/mutants.py prove --jobs $(JOBS) --work $(BUILD)/mutants
 
 # protocol models, outside ci
 
@@ -306,10 +322,6 @@ synth:
 
 COVERAGE_MIN ?= 90
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
-# Coverage runs start from zeros. Verilator is two-state, and a random start
-# value of 0 on a synchronized reset gives the units no reset edge, so RAM
-# checkers without a reset term see random enables at the first clock edge.
-COVERAGE_RESET_VALUES ?= 0
 # Each Verilator build runs its own make outside the job server and splits
 # its C++ into as many files as it has jobs. The unit builds run side by side
 # with few jobs each, and the top, the longest build, starts first with all.
@@ -318,8 +330,7 @@ TOP_BUILD_JOBS ?= $(JOBS)
 # The model code is compiled unoptimized: -Os took the top build from 3 to
 # 25 minutes, and the tests, paced by cocotb, ran no faster for it.
 COVERAGE_VERILATOR_FLAGS := -MAKEFLAGS OPT_FAST=-O0
-coverage_settings = VERILATOR_RESET_VALUES=$(COVERAGE_RESET_VALUES) \
-	VERILATOR_SIM_FLAGS='$(VERILATOR_SIM_FLAGS) $(COVERAGE_VERILATOR_FLAGS)'
+coverage_settings = VERILATOR_SIM_FLAGS='$(VERILATOR_SIM_FLAGS) $(COVERAGE_VERILATOR_FLAGS)'
 
 COVERAGE_UNITS = $(foreach unit,$(TEST_UNITS),$(if $(filter pytest,$(call unit_kind,$(unit))),,$(unit)))
 COVERAGE_RUNS = $(addprefix $(BUILD)/unit-verilator/,$(COVERAGE_UNITS)) \
@@ -344,8 +355,7 @@ run-top-verilator-%: build-top-verilator
 	@rm -rf $(run) && mkdir -p $(run)
 	@echo "top $*: $(top_top) on Verilator, seed $(SEED)"
 	@$(call run_logged,$(run),env $(call cocotb_env,$(top_top),$*,$(run),dv/top) \
-	  $(top_verilator)/obj/Vtop +verilator+seed+$(SEED) +verilator+rand+reset+$(VERILATOR_RESET_VALUES) \
-	  +verilator+coverage+file+$(run)/coverage.dat)
+	  $(top_verilator)/obj/Vtop $(call verilator_run_flags,$(run)))
 
 .PHONY: top-verilator
 top-verilator:

@@ -5,16 +5,26 @@ import csv
 import random
 import re
 import shutil
+import os
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 import results
 
 TABLE = Path("dv/mutants/mutants.tsv")
-FIELDS = ["id", "unit", "file", "line", "old", "new", "test", "status"]
-WORK = Path("build/mutants")
-LEFT_OUT = {"build", ".git", ".venv"}
+FIELDS = ["id", "unit", "file", "line", "old", "new", "test", "status", "reason"]
+# what a unit or top-level run needs, and nothing of the build folders
+COPIED = ["Makefile", "tools", "scripts", "rtl", "dv"]
+
+# a row may be waived as equivalent, with its reason, at most this often
+MAX_WAIVED = 2
+
+# the wall-clock limit of a mutant run, from the time of its unchanged run;
+# a cycle watchdog that fires is a kill, this limit is only a guard
+TIMEOUT_FACTOR = 10
+TIMEOUT_FLOOR = 300
 
 # a line is control logic when it tests a condition or drives a control signal
 CONTROL_NAME = r"\w*_(valid|ready|en|we|re|sel|state|next|stall|last|hit|done|go|kill|flush|pop|push|full|empty|grant|req|ack|busy|fire|take)(_s\d)?\b"
@@ -120,7 +130,10 @@ def read_table():
     if not TABLE.is_file():
         return []
     with open(TABLE, newline="") as handle:
-        return list(csv.DictReader(handle, delimiter="\t", quoting=csv.QUOTE_NONE, escapechar="\\"))
+        rows = list(csv.DictReader(handle, delimiter="\t", quoting=csv.QUOTE_NONE, escapechar="\\", restval=""))
+    for row in rows:
+        row["reason"] = row.get("reason") or ""
+    return rows
 
 
 def write_table(rows):
@@ -131,9 +144,9 @@ def write_table(rows):
         writer.writerows(rows)
 
 
-def shuffle(items, count, seed, salt):
+def shuffle(items, count, seed, salt, work):
     # shuf draws, so that a row can be drawn again by hand with the same source
-    source = WORK / f"random-{seed}-{salt}.bin"
+    source = Path(work) / f"random-{seed}-{salt}.bin"
     source.parent.mkdir(parents=True, exist_ok=True)
     source.write_bytes(random.Random(f"{seed}-{salt}").randbytes(1 << 16))
     text = "".join(f"{item}\n" for item in items)
@@ -157,15 +170,15 @@ def draw(args):
                 (control if CONTROL.search(split_comment(text)[0]) else data).append(f"{unit}\t{name}\t{index}")
 
     half = args.count // 2
-    picks = shuffle(control, half, args.seed, f"control-{number}")
-    picks += shuffle(data, args.count - len(picks), args.seed, f"data-{number}")
+    picks = shuffle(control, half, args.seed, f"control-{number}", args.work)
+    picks += shuffle(data, args.count - len(picks), args.seed, f"data-{number}", args.work)
     if len(picks) < args.count:
         print(f"only {len(picks)} lines left to draw from", file=sys.stderr)
     for pick in picks:
         unit, name, index = pick.split("\t")
         text = Path(name).read_text().split("\n")[int(index) - 1]
         choices = mutations(text)
-        operator = shuffle([str(position) for position in range(len(choices))], 1, args.seed, f"op-{number}")[0]
+        operator = shuffle([str(position) for position in range(len(choices))], 1, args.seed, f"op-{number}", args.work)[0]
         new = choices[int(operator)][1]
         rows.append(
             {
@@ -177,6 +190,7 @@ def draw(args):
                 "new": new.strip(),
                 "test": args.test or f"unit:{unit}",
                 "status": "new",
+                "reason": "",
             }
         )
         print(f"M{number:03d} {name}:{index} [{choices[int(operator)][0]}] {new.strip()}")
@@ -188,59 +202,100 @@ def copy_tree(folder):
     if folder.exists():
         shutil.rmtree(folder)
     folder.mkdir(parents=True)
-    ignore = shutil.ignore_patterns("__pycache__", "*.pyc", "sim_build", "obj_dir")
-    for source in Path(".").iterdir():
-        if source.name in LEFT_OUT:
-            continue
+    ignore = shutil.ignore_patterns("__pycache__", "*.pyc")
+    for name in COPIED:
+        source = Path(name)
         if source.is_dir():
-            shutil.copytree(source, folder / source.name, ignore=ignore, symlinks=False)
+            shutil.copytree(source, folder / name, ignore=ignore, symlinks=False)
         elif source.is_file():
-            shutil.copy2(source, folder / source.name)
+            shutil.copy2(source, folder / name)
     (folder / ".venv").symlink_to(Path(".venv").resolve())
 
 
-def run_test(folder, test, args):
-    kind, name = test.split(":", 1)
+# unit:NAME or top:MODULE, optionally narrowed to one cocotb test by :TEST
+def split_test(test):
+    kind, name, *narrow = test.split(":")
+    return kind, name, narrow[0] if narrow else None
+
+
+def run_folder(folder, test):
+    kind, name, _ = split_test(test)
+    return folder / "build" / kind / name
+
+
+# The copy gets a make of its own: variables of an outer make (BUILD, JOBS)
+# would otherwise reach it through MAKEFLAGS.
+def run_test(folder, test, args, timeout):
+    kind, name, narrow = split_test(test)
     target = {"unit": f"run-unit-{name}", "top": f"run-top-{name}"}[kind]
-    command = ["make", "--no-print-directory", "-C", str(folder), target, f"SEED={args.seed}", f"RUN_TIMEOUT={args.timeout}"]
+    command = ["make", "--no-print-directory", "-C", str(folder), target, "BUILD=build",
+               f"SEED={args.seed}", f"RUN_TIMEOUT={timeout}"]
+    environment = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    environment.pop("COCOTB_TEST_FILTER", None)
+    if narrow:
+        environment["COCOTB_TEST_FILTER"] = rf"\.{narrow}$"
     with open(folder / "make.log", "w") as log:
-        subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL)
-    return judge(folder / "build" / kind / name, args.error_pattern)
+        subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL, env=environment)
+    return judge(run_folder(folder, test), args.error_pattern)
 
 
-# a wall-clock time-out or a run that never started is no kill, a failed test is
+# cocotb's line for a finished test, which is all that is left of the tests
+# that ended before a run was stopped
+VERDICT = re.compile(r"cocotb\.regression\s+(\S+) (passed|failed)\s*$")
+
+
+# Only a failed test kills: an assertion, a checker or the testbench's cycle
+# watchdog. A run that timed out, never started a test or ended without a
+# verdict on any test is no kill.
 def judge(run, error_pattern):
+    outcome = results.Run(run)
+    if (run / "results.xml").is_file():
+        results.read_results(outcome)
+    elif (run / "sim.log").is_file():
+        for line in (run / "sim.log").read_text(errors="replace").splitlines():
+            match = VERDICT.search(line)
+            if match:
+                outcome.tests[match.group(1)] = "fail" if match.group(2) == "failed" else "pass"
+    results.read_log(outcome, error_pattern, quiet=True)
+    if any(state == "fail" for state in outcome.tests.values()):
+        return "killed"
     status = run / "sim.rc"
     if status.is_file() and status.read_text().strip() == "124":
         return "timeout"
-    if not (run / "results.xml").is_file():
-        return "build-error"
-    outcome = results.Run(run)
-    results.read_results(outcome)
-    results.read_log(outcome, error_pattern)
     if not outcome.tests:
         return "build-error"
-    return "killed" if outcome.failed else "survived"
+    return "survived"
+
+
+def locate(row):
+    path = Path(row["file"])
+    if not path.is_file():
+        return None, f"{row['file']} no longer exists"
+    lines = path.read_text().split("\n")
+    index = int(row["line"]) - 1
+    if index < len(lines) and lines[index].strip() == row["old"]:
+        return index, ""
+    moved = [number for number, text in enumerate(lines, 1) if text.strip() == row["old"]]
+    where = f", the old text is now on line {', '.join(map(str, moved))}" if moved else ""
+    return None, f"line {row['line']} no longer reads as old{where}"
 
 
 def apply(folder, row):
     path = folder / row["file"]
     lines = path.read_text().split("\n")
     index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        return False
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     path.write_text("\n".join(lines))
-    return True
 
 
-def run_row(row, args):
-    folder = WORK / row["id"]
+def run_row(row, args, timeout):
+    folder = Path(args.work) / row["id"]
     copy_tree(folder)
-    if not apply(folder, row):
-        return "stale"
-    return run_test(folder, row["test"], args)
+    apply(folder, row)
+    start = time.monotonic()
+    outcome = run_test(folder, row["test"], args, timeout)
+    return outcome, time.monotonic() - start
 
 
 def run(args):
@@ -248,33 +303,98 @@ def run(args):
     chosen = [row for row in rows if row["unit"] in args.units]
     if not chosen:
         sys.exit(f"no rows for units {' '.join(args.units)} in {TABLE}")
+    waived = [row for row in rows if row["status"] == "equivalent"]
+    if len(waived) > MAX_WAIVED or any(not row["reason"] for row in waived):
+        sys.exit(f"at most {MAX_WAIVED} rows may be waived as equivalent, each with its reason")
 
-    # the untouched tree must pass every test that a row names
-    failing = []
-    for test in sorted({row["test"] for row in chosen}):
-        folder = WORK / ("baseline-" + test.replace(":", "-"))
+    # a row whose line has changed is marked gone and never run again
+    outcomes = {}
+    runnable = []
+    for row in chosen:
+        index, why = (None, row["reason"]) if row["status"] == "gone" else locate(row)
+        if index is None:
+            outcomes[row["id"]] = "gone"
+            row["reason"] = why
+        elif row["status"] == "equivalent":
+            outcomes[row["id"]] = "equivalent"
+        else:
+            runnable.append(row)
+
+    # the unchanged tree must pass every test that a row names, and sets its time limit
+    def baseline(test):
+        folder = Path(args.work) / ("baseline-" + test.replace(":", "-"))
         copy_tree(folder)
-        outcome = run_test(folder, test, args)
-        print(f"baseline {test}: {'pass' if outcome == 'survived' else outcome}")
-        if outcome != "survived":
-            failing.append(test)
+        start = time.monotonic()
+        return run_test(folder, test, args, args.timeout), time.monotonic() - start
+
+    limits = {}
+    failing = []
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        tests = sorted({row["test"] for row in runnable})
+        for test, (outcome, seconds) in zip(tests, pool.map(baseline, tests)):
+            limits[test] = min(args.timeout, max(TIMEOUT_FLOOR, int(TIMEOUT_FACTOR * seconds)))
+            print(f"baseline {test}: {'pass' if outcome == 'survived' else outcome}, {seconds:.0f} s", flush=True)
+            if outcome != "survived":
+                failing.append(test)
     if failing:
         sys.exit(f"baseline fails for {' '.join(failing)}, no mutant was run")
 
+    # the longest tests first, so that the last to finish are short ones
+    runnable.sort(key=lambda row: -limits[row["test"]])
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        outcomes = dict(zip((row["id"] for row in chosen), pool.map(lambda row: run_row(row, args), chosen)))
+        futures = [(row, pool.submit(run_row, row, args, limits[row["test"]])) for row in runnable]
+        for row, future in futures:
+            outcome, seconds = future.result()
+            outcomes[row["id"]] = outcome
+            print(f"{row['id']} {row['test']} {outcome}, {seconds:.0f} s", flush=True)
+
     for row in rows:
         if row["id"] in outcomes:
             row["status"] = outcomes[row["id"]]
-            print(f"{row['id']} {row['file']}:{row['line']} {row['status']}")
+            if row["status"] == "gone":
+                print(f"{row['id']} {row['file']}:{row['line']} gone: {row['reason']}")
+            elif row["status"] == "equivalent":
+                print(f"{row['id']} {row['file']}:{row['line']} waived as equivalent: {row['reason']}")
+            elif row["status"] != "killed":
+                print(f"{row['id']} {row['file']}:{row['line']} {row['status']}: {row['new']}")
     write_table(rows)
 
-    killed = sum(1 for value in outcomes.values() if value == "killed")
-    print(f"mutants: {killed} killed of {len(outcomes)}")
-    for status in ("survived", "build-error", "timeout", "stale"):
-        count = sum(1 for value in outcomes.values() if value == status)
-        if count:
-            print(f"mutants: {count} {status}")
+    counts = {status: sum(1 for value in outcomes.values() if value == status)
+              for status in ("killed", "survived", "build-error", "timeout", "gone", "equivalent")}
+    print("mutants: " + ", ".join(f"{count} {status}" for status, count in counts.items() if count)
+          + f" of {len(outcomes)}")
+    # a gone row is reported and left for redrawing, it fails nothing
+    unkilled = counts["survived"] + counts["build-error"] + counts["timeout"]
+    return 1 if unkilled else 0
+
+
+# A waived row is proved with eqy: dv/mutants/<id>.eqy reads the product
+# files under {gold} and the same files of a mutated copy under {gate}.
+def prove(args):
+    rows = {row["id"]: row for row in read_table()}
+    chosen = [rows[name] for name in args.ids] if args.ids else [row for row in rows.values() if row["status"] == "equivalent"]
+    failed = []
+    for row in chosen:
+        template = TABLE.parent / f"{row['id']}.eqy"
+        index, why = locate(row)
+        if index is None or not template.is_file():
+            print(f"{row['id']}: no proof, {why or f'{template} is missing'}")
+            failed.append(row["id"])
+            continue
+        folder = Path(args.work) / f"{row['id']}-eqy"
+        copy_tree(folder / "tree")
+        apply(folder / "tree", row)
+        config = folder / f"{row['id']}.eqy"
+        config.write_text(template.read_text().format(gold=Path(".").resolve(), gate=(folder / "tree").resolve()))
+        start = time.monotonic()
+        with open(folder / "eqy.log", "w") as log:
+            status = subprocess.run(["eqy", "-f", "-j", str(args.jobs), "-d", str((folder / "run").resolve()), config.name],
+                                    cwd=folder, stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL).returncode
+        print(f"{row['id']}: {'equivalent' if status == 0 else 'not proved'}, {time.monotonic() - start:.0f} s, "
+              f"log in {folder / 'eqy.log'}", flush=True)
+        if status != 0:
+            failed.append(row["id"])
+    return 1 if failed else 0
 
 
 def main():
@@ -286,6 +406,7 @@ def main():
     drawing.add_argument("--count", type=int, required=True)
     drawing.add_argument("--seed", type=int, default=1)
     drawing.add_argument("--test", help="test that should catch the rows, unit:NAME or top:MODULE")
+    drawing.add_argument("--work", default="build/mutants", help="folder for the random sources")
     drawing.set_defaults(handler=draw)
 
     running = commands.add_parser("run")
@@ -294,11 +415,18 @@ def main():
     running.add_argument("--timeout", type=int, default=1800)
     running.add_argument("--jobs", type=int, default=2)
     running.add_argument("--error-pattern", required=True)
+    running.add_argument("--work", default="build/mutants", help="folder for the copies of the tree")
     running.set_defaults(handler=run)
 
+    proving = commands.add_parser("prove")
+    proving.add_argument("ids", nargs="*", help="rows to prove, by default every row waived as equivalent")
+    proving.add_argument("--jobs", type=int, default=2)
+    proving.add_argument("--work", default="build/mutants", help="folder for the copies and the proofs")
+    proving.set_defaults(handler=prove)
+
     args = parser.parse_args()
-    args.handler(args)
+    return args.handler(args)
 
 
 if __name__ == "__main__":
-    main()
+    sys.exit(main())

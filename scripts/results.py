@@ -51,7 +51,7 @@ def read_results(run):
 
 # the simulator leaves a failed assertion out of results.xml, so each error
 # line of the log fails the cocotb test that was running when it was printed
-def read_log(run, error_pattern):
+def read_log(run, error_pattern, quiet=False):
     path = run.folder / "sim.log"
     if error_pattern is None or not path.is_file():
         return
@@ -74,7 +74,8 @@ def read_log(run, error_pattern):
                 charged.add(current)
                 if run.tests.get(current) != "fail":
                     run.tests[current] = "fail"
-                    print(f"{run.folder}: {current}: {line.strip()}")
+                    if not quiet:
+                        print(f"{run.folder}: {current}: {line.strip()}")
 
 
 def read_status(run):
@@ -85,6 +86,8 @@ def read_status(run):
         return
     status = path.read_text().strip()
     if status == "124":
+        # the time-out is why the results file is missing, and counts once
+        run.problems = [problem for problem in run.problems if not problem.startswith("no results file")]
         run.problems.append("wall-clock time-out")
     elif status != "0" and run.failed == 0:
         run.problems.append(f"simulator exited with status {status}")

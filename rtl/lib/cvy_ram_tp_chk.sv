@@ -19,21 +19,30 @@ module cvy_ram_tp_chk (
   default clocking cb @(posedge clk);
   endclocking
 
+  // The wrapper has no reset. The first edge samples the enables before the
+  // unit's asynchronous reset has cleared them (Verilator starts them from
+  // random values), so every check starts at the second edge.
+  logic armed;
+
+  initial armed = 1'b0;
+
+  always @(posedge clk) armed <= 1'b1;
+
   a_rd_addr_known :
-  assert property (rd_en |-> !$isunknown(rd_addr))
+  assert property (armed && rd_en |-> !$isunknown(rd_addr))
   else $error("RAM read at an unknown address");
 
   a_wr_addr_known :
-  assert property (wr_en |-> !$isunknown(wr_addr))
+  assert property (armed && wr_en |-> !$isunknown(wr_addr))
   else $error("RAM written at an unknown address");
 
   // a depth that is no power of two leaves addresses without a word
   a_rd_addr_range :
-  assert property (rd_en |-> int'(rd_addr) < DEPTH)
+  assert property (armed && rd_en |-> int'(rd_addr) < DEPTH)
   else $error("RAM read address %0d past the last word %0d", rd_addr, DEPTH - 1);
 
   a_wr_addr_range :
-  assert property (wr_en |-> int'(wr_addr) < DEPTH)
+  assert property (armed && wr_en |-> int'(wr_addr) < DEPTH)
   else $error("RAM write address %0d past the last word %0d", wr_addr, DEPTH - 1);
 
 endmodule
