@@ -3,10 +3,8 @@ SHELL := bash
 .DEFAULT_GOAL := help
 .SUFFIXES:
 
-RTL_UNITS := ing buf lkp sta rel egr csr
-# units with lists of their own that the top does not instantiate yet
-EXTRA_UNITS := mac
-ALL_UNITS := $(RTL_UNITS) $(EXTRA_UNITS)
+RTL_UNITS := ing buf lkp sta mac rel egr csr
+ALL_UNITS := $(RTL_UNITS)
 # units whose mutation rows run in ci; ing and lkp each hold a row that no test can expose
 MUTANT_UNITS ?= buf egr
 
@@ -126,6 +124,14 @@ run-unit-%: venv-ready
 	    $(call sim_cocotb,$(call unit_top,$*),$(run)/files.f,$(SEED)) $(call random_init,$(call unit_top,$*))); \
 	fi
 
+# the transaction-level model's own tests
+run-model-tests: run = $(BUILD)/model-tests
+run-model-tests: venv-ready
+	@rm -rf $(run) && mkdir -p $(run)
+	@echo "model tests: pytest"
+	@$(call run_logged,$(run),env PYTHONPYCACHEPREFIX=$(CURDIR)/$(BUILD)/pycache \
+	  $(VENV_PYTHON) -m pytest -p no:cacheprovider -q dv/model --junitxml=$(run)/results.xml)
+
 VERILATOR_ERROR_PATTERN := ^(\[[0-9]+\] )?%(Error|Fatal)
 VERILATOR_SIM_FLAGS := --vpi --public-flat-rw --prefix Vtop -o Vtop --timescale 1ns/1ps \
 	--assert --timing --coverage-line --x-assign unique --x-initial unique \
@@ -188,9 +194,9 @@ top:
 .PHONY: test
 test:
 	@$(MAKE) --no-print-directory -k -j $(JOBS) -O \
-	  $(addprefix run-unit-,$(TEST_UNITS)) $(addprefix run-top-,$(TOP_TESTS)) || true
+	  run-model-tests $(addprefix run-unit-,$(TEST_UNITS)) $(addprefix run-top-,$(TOP_TESTS)) || true
 	@$(RESULTS) --total --error-pattern '$(SIM_ERROR_PATTERN)' \
-	  $(addprefix $(BUILD)/unit/,$(TEST_UNITS)) $(TOP_RUNS)
+	  $(BUILD)/model-tests $(addprefix $(BUILD)/unit/,$(TEST_UNITS)) $(TOP_RUNS)
 
 # lint: every shipped file list with its checkers
 
@@ -294,7 +300,7 @@ SYNTH_LEFS := $(ASAP7)/lef/asap7_tech_1x_201209.lef $(ASAP7)/lef/asap7sc7p5t_28_
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_DEFINES := CVY_MACROS
 SYNTH_SDC := syn/cvy_top.sdc
-SYNTH_INSTANCES := u_ing u_buf u_lkp u_sta u_rel u_egr u_csr
+SYNTH_INSTANCES := u_ing u_buf u_lkp u_sta u_mac u_rel u_egr u_csr
 
 # make synth: the top, with every unit kept as a module of its own;
 # make synth UNIT=buf [MODULE=cvy_buf_cells]: one unit, or a module of it
