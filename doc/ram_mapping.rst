@@ -192,34 +192,91 @@ in the next cycle.
      - ``cvy_ram_tp``
      - 4096 x 81
      - 64 ``fakeregfile_128x64``
-   * - reference counts
+   * - cell count and reference count per handle
      - ``cvy_ram_tp``
-     - 4096 x 5
+     - 4096 x 11
      - 32 ``fakeregfile_128x64``
-   * - cell counts per handle
+   * - decrement sums, eight handles a word
      - ``cvy_ram_tp``
-     - 4096 x 6
-     - 32 ``fakeregfile_128x64``
+     - 512 x 40
+     - 4 ``fakeregfile_128x64``
    * - free list
-     - ``cvy_ram_tp``
-     - 4096 x 12
-     - 32 ``fakeregfile_128x64``
+     - ``cvy_ram_sp``
+     - 2048 x 25
+     - 1 ``fakeram7_2048x39``
    * - free requests
-     - ``cvy_ram_tp``
-     - 4096 x 18
-     - 32 ``fakeregfile_128x64``
+     - ``cvy_ram_sp``
+     - 2048 x 37
+     - 1 ``fakeram7_2048x39``
+   * - frees of count-zero commits
+     - ``cvy_ram_sp``
+     - 128 x 37
+     - 1 ``fakeram7_128x64``
 
 The links are kept twice because the egress reads them with every cell and
 the free walk follows them at one cell per cycle, and each copy has one
 read port. Both copies are written one cycle after the cell write is
 accepted, ahead of the bank arbitration, so a read that races with the write
-of the same cell can return the new link with the old data. The narrow 4,096-word arrays use
-only 5 to 18 of the 64 bits of their register files.
+of the same cell can return the new link with the old data.
+
+The descriptor RAM has one read port for two readers. A commit reads the
+length of its frame there to find the cell count, and that read cannot
+wait, so an egress read that meets it waits in a two-entry buffer in front
+of the port. ``egr_desc_rd_ready`` is low only when that
+buffer is full. The cell count is written with the reference count when the
+commit takes effect, and a descriptor written in the cycle of the commit's
+read is forwarded.
+
+The decrement pipeline reads and writes back a whole word of eight sums.
+The word of a decrement still in flight is forwarded whole, so a decrement
+of another handle in the same word is not lost. The sweep after reset
+clears 512 words, each eight times, and keeps the initialization at 4,096
+cycles.
+
+The three queues are one-port RAMs that hold two entries per word. A word
+is written when a second entry arrives. A lone entry is written on its own,
+with the top bit of the word set, only when the RAM holds no word, so a
+short queue does not wait for a second push, and at most one such word is
+ever stored. A write has the port in its cycle, and a read, which fetches
+two entries into eight output registers, takes a cycle without a write.
+Because the writes come at most every second cycle, the queue still passes
+one entry per cycle in and out. An entry takes four cycles from its push to
+the head of an empty queue.
 
 The free requests (an abort, or a reference count that reaches zero) wait
 in a queue of 4,096 entries. Every entry names a distinct frame that still
 holds at least one cell, so the queue cannot overflow and a commit, which
 cannot be refused, never loses a free.
+
+.. list-table:: Macro area of ``cvy_buf``, ``make synth UNIT=buf``
+   :header-rows: 1
+
+   * - figure
+     - before
+     - after
+   * - macros
+     - 306: 290 ``fakeregfile_128x64``, 16 ``fakeram7_256x256``
+     - 183: 164 ``fakeregfile_128x64``, 2 ``fakeram7_2048x39``,
+       1 ``fakeram7_128x64``, 16 ``fakeram7_256x256``
+   * - bookkeeping macros, Liberty area (um\ :sup:`2`)
+     - 79,805
+     - 52,183
+   * - bookkeeping macros, charged footprint (um\ :sup:`2`)
+     - 134,560
+     - 84,926
+   * - cell data macros, Liberty area (um\ :sup:`2`)
+     - 44,030
+     - 44,030
+   * - cell and macro area of the unit (um\ :sup:`2`)
+     - 125,542
+     - 98,009
+
+The charged footprint is the one of the macro choice above. The bookkeeping
+still takes about 1.2 times the Liberty area of the cell data. The cell
+links and the per-handle counts are written one entry at a time, and
+without a write mask a narrow entry cannot share a word with others, so
+each of these arrays fills 32 register files of which it uses 11 or 12 of
+64 bits.
 
 .. list-table:: Timing of ``cvy_buf`` at its ports, in clock edges
    :header-rows: 1
@@ -233,7 +290,8 @@ cannot be refused, never loses a free.
    * - edge that accepts a cell read, no bank conflict
      - ``buf_rd_rsp_valid`` raised
      - 3
-   * - edge that accepts a descriptor read
+   * - edge that accepts a descriptor read, with ``sta_ref_valid`` low
+       in the same cycle
      - ``buf_desc_rsp_valid`` raised
      - 2
 

@@ -94,6 +94,9 @@ module cvy_buf (
   wire req_valid;
   wire [CELL_IDX_W-1:0] req_handle;
   wire [NCELL_W-1:0] req_ncell;
+  wire set_rd_valid;
+  wire [CELL_IDX_W-1:0] set_rd_handle;
+  wire [LEN_W-1:0] set_rd_len;
 
   cvy_buf_cells u_cells (
       .clk(clk),
@@ -128,7 +131,10 @@ module cvy_buf (
       .egr_desc_rd_tag(egr_desc_rd_tag),
       .buf_desc_rsp_valid(buf_desc_rsp_valid),
       .buf_desc_rsp_tag(buf_desc_rsp_tag),
-      .buf_desc_rsp_data(buf_desc_rsp_data)
+      .buf_desc_rsp_data(buf_desc_rsp_data),
+      .set_rd_valid(set_rd_valid),
+      .set_rd_handle(set_rd_handle),
+      .set_rd_len(set_rd_len)
   );
 
   cvy_buf_ref u_ref (
@@ -145,6 +151,9 @@ module cvy_buf (
       .sta_ref_valid(sta_ref_valid),
       .sta_ref_handle(sta_ref_handle),
       .sta_ref_count(sta_ref_count),
+      .set_rd_valid(set_rd_valid),
+      .set_rd_handle(set_rd_handle),
+      .set_rd_len(set_rd_len),
       .egr_ref_dec_valid(egr_ref_dec_valid),
       .egr_ref_dec_ready(egr_ref_dec_ready),
       .egr_ref_dec_handle(egr_ref_dec_handle),

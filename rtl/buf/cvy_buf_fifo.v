@@ -11,8 +11,19 @@ module cvy_buf_fifo (
   parameter DEPTH = 4096;
   parameter WIDTH = 12;
 
-  localparam ADDR_W = $clog2(DEPTH);
+  // two entries per word of a one-port RAM; the top bit marks a word that
+  // carries only its low entry
+  localparam WORDS = DEPTH / 2;
+  localparam WORD_W = 2 * WIDTH + 1;
+  localparam ADDR_W = $clog2(WORDS);
   localparam COUNT_W = ADDR_W + 1;
+  localparam SLOTS = 8;
+  localparam SLOT_W = 3;
+  localparam SLOT_CNT_W = SLOT_W + 1;
+
+  // a read is issued only while its two entries and those of the read in
+  // flight fit in the slots
+  localparam [SLOT_CNT_W-1:0] ISSUE_LIMIT = SLOTS - 2;
 
   input wire clk;
   input wire rst_n;
@@ -22,90 +33,128 @@ module cvy_buf_fifo (
   output wire out_valid;
   output wire [WIDTH-1:0] out_data;
 
+  // write side
+  reg hold_valid;
+  reg [WIDTH-1:0] hold_data;
   reg [ADDR_W-1:0] wr_ptr;
-  reg [ADDR_W-1:0] rd_ptr;
-  reg [COUNT_W-1:0] ram_count;
-  reg pushed;
-  reg rd_pending;
-  reg [2:0] slot_full;
-  reg [WIDTH-1:0] slot0;
-  reg [WIDTH-1:0] slot1;
-  reg [WIDTH-1:0] slot2;
-  wire [WIDTH-1:0] ram_rd_data;
-  wire ram_some;
-  wire ram_one;
-  wire ram_ready;
-  wire issue;
-  wire take;
-  wire [2:0] kept_full;
-  wire [WIDTH-1:0] kept0;
-  wire [WIDTH-1:0] kept1;
+  reg [COUNT_W-1:0] ram_words;
+  wire write_pair;
+  wire write_single;
+  wire write_now;
+  wire [WORD_W-1:0] write_word;
 
-  // storage
-  cvy_ram_tp #(
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+  // read side
+  reg [ADDR_W-1:0] rd_ptr;
+  reg rd_pending;
+  wire read_ready;
+  wire issue;
+  wire [WORD_W-1:0] ram_rd_data;
+  wire rd_single;
+
+  // output slots
+  reg [WIDTH-1:0] slot[0:SLOTS-1];
+  reg [SLOT_W-1:0] slot_head;
+  reg [SLOT_W-1:0] slot_tail;
+  reg [SLOT_CNT_W-1:0] slot_count;
+  wire take;
+  wire [SLOT_CNT_W-1:0] slot_in;
+  wire [SLOT_CNT_W-1:0] slot_reserved;
+
+  // pairing
+  //
+  // A lone entry is written on its own only when the RAM holds no word, so
+  // a short queue is not kept waiting for a second push. That leaves at most
+  // one such word in the RAM, and DEPTH entries still fit.
+  assign write_pair = push & hold_valid;
+  assign write_single = ~push & hold_valid & (ram_words == {COUNT_W{1'b0}});
+  assign write_now = write_pair | write_single;
+  assign write_word = write_pair ? {1'b0, push_data, hold_data} : {1'b1, {WIDTH{1'b0}}, hold_data};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_valid <= 1'b0;
+    end else if (push) begin
+      hold_valid <= ~hold_valid;
+    end else if (write_single) begin
+      hold_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (push && !hold_valid) begin
+      hold_data <= push_data;
+    end
+  end
+
+  // a write takes the port; reads use the cycles between, and the late
+  // push only selects between counts prepared from registers
+  assign slot_reserved = slot_count + {{(SLOT_CNT_W - 2) {1'b0}}, rd_pending, 1'b0};
+  assign read_ready = (ram_words != {COUNT_W{1'b0}}) & (slot_reserved <= ISSUE_LIMIT);
+  assign issue = read_ready & ~write_now;
+
+  cvy_ram_sp #(
+      .DEPTH(WORDS),
+      .WIDTH(WORD_W)
   ) u_ram (
       .clk(clk),
-      .rd_en(issue),
-      .rd_addr(rd_ptr),
-      .rd_data(ram_rd_data),
-      .wr_en(push),
-      .wr_addr(wr_ptr),
-      .wr_data(push_data)
+      .en(write_now | issue),
+      .we(write_now),
+      .addr(write_now ? wr_ptr : rd_ptr),
+      .wdata(write_word),
+      .rdata(ram_rd_data)
   );
-
-  // prefetch into three output slots; a read is issued only when its word
-  // is certain to find a slot, counting the read still in flight
-  //
-  // ram_count is updated from the registered strobes pushed and rd_pending,
-  // so it lags the RAM by one cycle and the issue test adds the last push
-  // and read back in. This keeps the issue decision out of the carry chain.
-  assign ram_some = (ram_count != {COUNT_W{1'b0}});
-  assign ram_one = (ram_count == {{(COUNT_W - 1) {1'b0}}, 1'b1});
-  assign ram_ready = pushed | (ram_some & ~(ram_one & rd_pending));
-  assign issue = ram_ready & ~slot_full[2] & ~(slot_full[1] & rd_pending);
-  assign take = pop & slot_full[0];
-
-  assign kept_full = take ? {1'b0, slot_full[2:1]} : slot_full;
-  assign kept0 = take ? slot1 : slot0;
-  assign kept1 = take ? slot2 : slot1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_ptr <= {ADDR_W{1'b0}};
       rd_ptr <= {ADDR_W{1'b0}};
-      ram_count <= {COUNT_W{1'b0}};
-      pushed <= 1'b0;
+      ram_words <= {COUNT_W{1'b0}};
       rd_pending <= 1'b0;
-      slot_full <= 3'b000;
     end else begin
-      if (push) begin
+      if (write_now) begin
         wr_ptr <= wr_ptr + 1'b1;
       end
       if (issue) begin
         rd_ptr <= rd_ptr + 1'b1;
       end
-      pushed <= push;
-      if (pushed && !rd_pending) begin
-        ram_count <= ram_count + 1'b1;
-      end else if (!pushed && rd_pending) begin
-        ram_count <= ram_count - 1'b1;
+      if (write_now) begin
+        ram_words <= ram_words + 1'b1;
+      end else if (read_ready) begin
+        ram_words <= ram_words - 1'b1;
       end
       rd_pending <= issue;
-      slot_full  <= rd_pending ? {kept_full[1:0], 1'b1} : kept_full;
+    end
+  end
+
+  // output slots, a ring read at slot_head
+  assign rd_single = ram_rd_data[WORD_W-1];
+  assign take = pop & (slot_count != {SLOT_CNT_W{1'b0}});
+  assign slot_in = {{(SLOT_CNT_W - 2) {1'b0}}, rd_pending & ~rd_single, rd_pending & rd_single};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_head  <= {SLOT_W{1'b0}};
+      slot_tail  <= {SLOT_W{1'b0}};
+      slot_count <= {SLOT_CNT_W{1'b0}};
+    end else begin
+      if (take) begin
+        slot_head <= slot_head + 1'b1;
+      end
+      slot_tail  <= slot_tail + slot_in[SLOT_W-1:0];
+      slot_count <= slot_count + slot_in - {{(SLOT_CNT_W - 1) {1'b0}}, take};
     end
   end
 
   always @(posedge clk) begin
-    slot0 <= (rd_pending && !kept_full[0]) ? ram_rd_data : kept0;
-    slot1 <= (rd_pending && kept_full[0] && !kept_full[1]) ? ram_rd_data : kept1;
-    if (rd_pending && kept_full[1]) begin
-      slot2 <= ram_rd_data;
+    if (rd_pending) begin
+      slot[slot_tail] <= ram_rd_data[WIDTH-1:0];
+      if (!rd_single) begin
+        slot[slot_tail+1'b1] <= ram_rd_data[2*WIDTH-1:WIDTH];
+      end
     end
   end
 
-  assign out_valid = slot_full[0];
-  assign out_data  = slot0;
+  assign out_valid = (slot_count != {SLOT_CNT_W{1'b0}});
+  assign out_data  = slot[slot_head];
 
 endmodule

@@ -2,41 +2,61 @@ module cvy_buf_fifo_chk (
     clk,
     rst_n,
     push,
+    pop,
+    hold_valid,
+    write_now,
+    write_single,
     issue,
-    ram_count,
-    pushed,
     rd_pending,
-    kept_full,
+    rd_single,
+    ram_words,
+    slot_count,
     out_valid,
-    out_data,
-    pop
+    out_data
 );
 
   parameter DEPTH = 4096;
   parameter WIDTH = 12;
 
-  localparam COUNT_W = $clog2(DEPTH) + 1;
+  localparam WORDS = DEPTH / 2;
+  localparam COUNT_W = $clog2(WORDS) + 1;
+  localparam SLOTS = 8;
 
   input logic clk;
   input logic rst_n;
   input logic push;
+  input logic pop;
+  input logic hold_valid;
+  input logic write_now;
+  input logic write_single;
   input logic issue;
-  input logic [COUNT_W-1:0] ram_count;
-  input logic pushed;
   input logic rd_pending;
-  input logic [2:0] kept_full;
+  input logic rd_single;
+  input logic [COUNT_W-1:0] ram_words;
+  input logic [3:0] slot_count;
   input logic out_valid;
   input logic [WIDTH-1:0] out_data;
-  input logic pop;
 
-  // words written and not yet read, kept here from push and issue alone
-  logic [COUNT_W:0] stored;
+  // entries and words kept here from the strobes alone
+  logic [$clog2(DEPTH)+1:0] entries;
+  logic [COUNT_W:0] words;
+  logic [COUNT_W:0] singles;
+  int parts;
+  int landing;
+
+  assign landing = rd_pending ? (rd_single ? 1 : 2) : 0;
+  assign parts = 2 * int'(words) - (int'(singles) - int'(rd_pending && rd_single)) + int'(hold_valid) +
+      int'(slot_count) + landing;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stored <= '0;
+      entries <= '0;
+      words   <= '0;
+      singles <= '0;
     end else begin
-      stored <= stored + push - issue;
+      entries <= entries + push - (pop && out_valid);
+      words   <= words + write_now - issue;
+      singles <= singles + write_single - (rd_pending && rd_single);
     end
   end
 
@@ -44,28 +64,37 @@ module cvy_buf_fifo_chk (
   endclocking
 
   default disable iff (!rst_n); a_no_overflow :
-  assert property (push && !issue |-> stored < DEPTH)
+  assert property (push && !(pop && out_valid) |-> entries < DEPTH)
   else $error("queue of %0d entries overflowed", DEPTH);
 
+  a_words_fit :
+  assert property (words <= WORDS)
+  else $error("queue RAM holds %0d words, more than %0d", words, WORDS);
+
+  a_word_count :
+  assert property ({1'b0, ram_words} == words)
+  else $error("queue word count %0d, expected %0d", ram_words, words);
+
   a_no_underflow :
-  assert property (issue |-> stored != 0)
-  else $error("read issued from an empty queue");
+  assert property (issue |-> ram_words != 0)
+  else $error("read issued from an empty queue RAM");
 
-  a_count_lag :
-  assert property ({1'b0, ram_count} == stored - pushed + rd_pending)
-  else $error("queue count %0d, expected %0d", ram_count, stored - pushed + rd_pending);
+  a_one_port :
+  assert property (!(issue && write_now))
+  else $error("read and write in one cycle of a one-port RAM");
 
-  a_count_range :
-  assert property (ram_count <= DEPTH)
-  else $error("queue count %0d above %0d", ram_count, DEPTH);
+  // the capacity rests on one single-entry word at most in the RAM
+  a_one_single :
+  assert property (singles - (rd_pending && rd_single) <= 1)
+  else $error("%0d single-entry words in the queue RAM", singles - (rd_pending && rd_single));
 
-  a_slot_free :
-  assert property (rd_pending |-> !kept_full[2])
-  else $error("prefetched word found no slot");
+  a_slot_room :
+  assert property (slot_count <= SLOTS)
+  else $error("output slots hold %0d entries", slot_count);
 
-  a_slots_in_order :
-  assert property (kept_full inside {3'b000, 3'b001, 3'b011, 3'b111})
-  else $error("output slots out of order");
+  a_entry_count :
+  assert property (int'(entries) == parts)
+  else $error("queue holds %0d entries, its parts %0d", entries, parts);
 
   a_head_hold :
   assert property (out_valid && !pop |=> out_valid && $stable(out_data))

@@ -12,6 +12,9 @@ module cvy_buf_ref (
     sta_ref_valid,
     sta_ref_handle,
     sta_ref_count,
+    set_rd_valid,
+    set_rd_handle,
+    set_rd_len,
     egr_ref_dec_valid,
     egr_ref_dec_ready,
     egr_ref_dec_handle,
@@ -29,6 +32,13 @@ module cvy_buf_ref (
   localparam DEC_W = COUNT_W + CELL_IDX_W;
   localparam FREE_W = NCELL_W + CELL_IDX_W;
   localparam CELL_SHIFT = $clog2(CELL_BYTES);
+
+  // decrement sums of eight handles share a word
+  localparam SUM_LANE_W = 3;
+  localparam SUM_LANES = 1 << SUM_LANE_W;
+  localparam SUM_WORD_W = SUM_LANES * COUNT_W;
+  localparam SUM_ADDR_W = CELL_IDX_W - SUM_LANE_W;
+  localparam SUM_DEPTH = 1 << SUM_ADDR_W;
 
   // frees of count-zero commits waiting for the queue port; two commit
   // bursts deep, which also puts the queue in a register file, not flops
@@ -52,6 +62,9 @@ module cvy_buf_ref (
   input wire sta_ref_valid;
   input wire [CELL_IDX_W-1:0] sta_ref_handle;
   input wire [COUNT_W-1:0] sta_ref_count;
+  output wire set_rd_valid;
+  output wire [CELL_IDX_W-1:0] set_rd_handle;
+  input wire [LEN_W-1:0] set_rd_len;
   input wire egr_ref_dec_valid;
   output wire egr_ref_dec_ready;
   input wire [CELL_IDX_W-1:0] egr_ref_dec_handle;
@@ -68,8 +81,6 @@ module cvy_buf_ref (
   reg desc_valid_s1;
   reg [CELL_IDX_W-1:0] desc_handle_s1;
   reg [LEN_W-1:0] desc_len_s1;
-  wire [NCELL_W-1:0] desc_whole_s1;
-  wire desc_part_s1;
   wire [NCELL_W-1:0] desc_ncell_s1;
   reg desc_valid_s2;
   reg [CELL_IDX_W-1:0] desc_handle_s2;
@@ -82,7 +93,7 @@ module cvy_buf_ref (
   reg set_valid_s1;
   reg [CELL_IDX_W-1:0] set_handle_s1;
   reg [COUNT_W-1:0] set_count_s1;
-  wire [NCELL_W-1:0] ncell_rd_s1;
+  wire [NCELL_W-1:0] len_ncell_s1;
   wire [NCELL_W-1:0] set_ncell_s1;
   reg set_valid_s2;
   reg [CELL_IDX_W-1:0] set_handle_s2;
@@ -105,29 +116,32 @@ module cvy_buf_ref (
   reg [CELL_IDX_W-1:0] dec_handle_s2;
   reg [COUNT_W-1:0] dec_count_s2;
   wire [SET_W-1:0] set_rd_s2;
-  wire [COUNT_W-1:0] sum_rd_s2;
+  wire [SUM_WORD_W-1:0] sum_rd_s2;
+  wire [SUM_ADDR_W-1:0] sum_addr_s2;
+  wire [SUM_LANE_W-1:0] sum_lane_s2;
+  wire [SUM_WORD_W-1:0] old_word_s2;
   wire set_fwd1_s2;
   wire set_fwd2_s2;
   wire set_fwd3_s2;
   wire [COUNT_W-1:0] limit_s2;
   wire [NCELL_W-1:0] ncell_s2;
-  wire sum_fwd3_s2;
-  wire sum_fwd4_s2;
+  reg sum_fwd3_s2;
+  reg sum_fwd4_s2;
   wire [COUNT_W-1:0] old_sum_s2;
   wire [COUNT_W:0] new_sum_s2;
   wire free_s2;
   wire [COUNT_W-1:0] sum_wr_s2;
+  reg [SUM_WORD_W-1:0] old_word_s3;
+  reg [COUNT_W-1:0] sum_wr_s3;
+  reg [SUM_WORD_W-1:0] sum_word_s3;
+  reg [SUM_WORD_W-1:0] sum_word_s4;
   reg dec_valid_s3;
   reg [CELL_IDX_W-1:0] dec_handle_s3;
-  reg [COUNT_W-1:0] sum_wr_s3;
   reg [NCELL_W-1:0] ncell_s3;
   reg free_s3;
-  reg dec_valid_s4;
-  reg [CELL_IDX_W-1:0] dec_handle_s4;
-  reg [COUNT_W-1:0] sum_wr_s4;
   wire sum_wr_en;
-  wire [CELL_IDX_W-1:0] sum_wr_addr;
-  wire [COUNT_W-1:0] sum_wr_data;
+  wire [SUM_ADDR_W-1:0] sum_wr_addr;
+  wire [SUM_WORD_W-1:0] sum_wr_data;
 
   // free request merge
   wire zero_valid;
@@ -157,10 +171,19 @@ module cvy_buf_ref (
   end
 
   // a frame of len bytes holds max(1, ceil(len / 32)) cells
-  assign desc_whole_s1 = desc_len_s1[LEN_W-1:CELL_SHIFT];
-  assign desc_part_s1 = |desc_len_s1[CELL_SHIFT-1:0];
-  assign desc_ncell_s1 = (desc_whole_s1 == {NCELL_W{1'b0}}) ? {{(NCELL_W - 1) {1'b0}}, 1'b1} :
-      desc_whole_s1 + {{(NCELL_W - 1) {1'b0}}, desc_part_s1};
+  function [NCELL_W-1:0] cell_count(input [LEN_W-1:0] len);
+    reg [NCELL_W-1:0] whole;
+    begin
+      whole = len[LEN_W-1:CELL_SHIFT];
+      if (whole == {NCELL_W{1'b0}}) begin
+        cell_count = {{(NCELL_W - 1) {1'b0}}, 1'b1};
+      end else begin
+        cell_count = whole + {{(NCELL_W - 1) {1'b0}}, |len[CELL_SHIFT-1:0]};
+      end
+    end
+  endfunction
+
+  assign desc_ncell_s1 = cell_count(desc_len_s1);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -179,18 +202,11 @@ module cvy_buf_ref (
     desc_ncell_s2 <= desc_ncell_s1;
   end
 
-  cvy_ram_tp #(
-      .DEPTH(NUM_CELL),
-      .WIDTH(NCELL_W)
-  ) u_ncell_ram (
-      .clk(clk),
-      .rd_en(set_valid_s0),
-      .rd_addr(set_handle_s0),
-      .rd_data(ncell_rd_s1),
-      .wr_en(desc_valid_s1),
-      .wr_addr(desc_handle_s1),
-      .wr_data(desc_ncell_s1)
-  );
+  // the cell count comes from the length in the descriptor RAM, read in
+  // s0; a commit takes that read port ahead of the egress
+  assign set_rd_valid  = set_valid_s0;
+  assign set_rd_handle = set_handle_s0;
+  assign len_ncell_s1  = cell_count(set_rd_len);
 
   // set pipeline
   always @(posedge clk or negedge rst_n) begin
@@ -222,7 +238,7 @@ module cvy_buf_ref (
 
   // a descriptor written in the cycle of the read is not in it yet
   assign set_ncell_s1 = (desc_valid_s2 && (desc_handle_s2 == set_handle_s1)) ? desc_ncell_s2 :
-      ncell_rd_s1;
+      len_ncell_s1;
 
   cvy_ram_tp #(
       .DEPTH(NUM_CELL),
@@ -260,12 +276,12 @@ module cvy_buf_ref (
   assign dec_take_s1 = dec_valid_s1 & dec_pop;
 
   cvy_ram_tp #(
-      .DEPTH(NUM_CELL),
-      .WIDTH(COUNT_W)
+      .DEPTH(SUM_DEPTH),
+      .WIDTH(SUM_WORD_W)
   ) u_sum_ram (
       .clk(clk),
       .rd_en(dec_take_s1),
-      .rd_addr(dec_handle_s1),
+      .rd_addr(dec_handle_s1[CELL_IDX_W-1:SUM_LANE_W]),
       .rd_data(sum_rd_s2),
       .wr_en(sum_wr_en),
       .wr_addr(sum_wr_addr),
@@ -276,12 +292,10 @@ module cvy_buf_ref (
     if (!rst_n) begin
       dec_valid_s2 <= 1'b0;
       dec_valid_s3 <= 1'b0;
-      dec_valid_s4 <= 1'b0;
       free_s3 <= 1'b0;
     end else begin
       dec_valid_s2 <= dec_take_s1;
       dec_valid_s3 <= dec_valid_s2;
-      dec_valid_s4 <= dec_valid_s3;
       free_s3 <= dec_valid_s2 & free_s2;
     end
   end
@@ -290,10 +304,10 @@ module cvy_buf_ref (
     dec_handle_s2 <= dec_handle_s1;
     dec_count_s2 <= dec_count_s1;
     dec_handle_s3 <= dec_handle_s2;
+    old_word_s3 <= old_word_s2;
     sum_wr_s3 <= sum_wr_s2;
     ncell_s3 <= ncell_s2;
-    dec_handle_s4 <= dec_handle_s3;
-    sum_wr_s4 <= sum_wr_s3;
+    sum_word_s4 <= sum_word_s3;
   end
 
   // sets from the cycle of the read onward are not in the set RAM yet; the
@@ -305,11 +319,26 @@ module cvy_buf_ref (
       set_fwd2_s2 ? {set_ncell_s2, set_count_s2} :
       set_fwd3_s2 ? {set_ncell_s3, set_count_s3} : set_rd_s2;
 
-  // the sum RAM misses the write in s3 and the one that landed with this
-  // read; s3 is the younger and wins
-  assign sum_fwd3_s2 = dec_valid_s3 && (dec_handle_s3 == dec_handle_s2);
-  assign sum_fwd4_s2 = dec_valid_s4 && (dec_handle_s4 == dec_handle_s2);
-  assign old_sum_s2 = sum_fwd3_s2 ? sum_wr_s3 : sum_fwd4_s2 ? sum_wr_s4 : sum_rd_s2;
+  // The sum RAM misses the write in s3 and the one that landed with this
+  // read, and s3 is the younger and wins. Both are whole words, so a
+  // decrement of another handle in the same word is carried along. The
+  // word matches are found in s1, and the new sum goes into its word in s3.
+  assign sum_addr_s2 = dec_handle_s2[CELL_IDX_W-1:SUM_LANE_W];
+  assign sum_lane_s2 = dec_handle_s2[SUM_LANE_W-1:0];
+
+  always @(posedge clk) begin
+    sum_fwd3_s2 <= dec_valid_s2 && (sum_addr_s2 == dec_handle_s1[CELL_IDX_W-1:SUM_LANE_W]);
+    sum_fwd4_s2 <= dec_valid_s3 &&
+        (dec_handle_s3[CELL_IDX_W-1:SUM_LANE_W] == dec_handle_s1[CELL_IDX_W-1:SUM_LANE_W]);
+  end
+
+  always @* begin
+    sum_word_s3 = old_word_s3;
+    sum_word_s3[dec_handle_s3[SUM_LANE_W-1:0]*COUNT_W+:COUNT_W] = sum_wr_s3;
+  end
+
+  assign old_word_s2 = sum_fwd3_s2 ? sum_word_s3 : sum_fwd4_s2 ? sum_word_s4 : sum_rd_s2;
+  assign old_sum_s2 = old_word_s2[sum_lane_s2*COUNT_W+:COUNT_W];
 
   // the last reference frees the frame and leaves the sum at zero for the
   // next frame of this handle
@@ -318,8 +347,9 @@ module cvy_buf_ref (
   assign sum_wr_s2 = free_s2 ? {COUNT_W{1'b0}} : new_sum_s2[COUNT_W-1:0];
 
   assign sum_wr_en = ~sweep_done | dec_valid_s3;
-  assign sum_wr_addr = sweep_done ? dec_handle_s3 : sweep[CELL_IDX_W-1:0];
-  assign sum_wr_data = sweep_done ? sum_wr_s3 : {COUNT_W{1'b0}};
+  assign sum_wr_addr = sweep_done ? dec_handle_s3[CELL_IDX_W-1:SUM_LANE_W] :
+      sweep[CELL_IDX_W-1:SUM_LANE_W];
+  assign sum_wr_data = sweep_done ? sum_word_s3 : {SUM_WORD_W{1'b0}};
 
   // free request merge: decrement frees, then commit drops, then aborts
   cvy_buf_fifo #(

@@ -2,6 +2,9 @@ module cvy_buf_ref_chk (
     clk,
     rst_n,
     init_done,
+    ing_desc_wr_valid,
+    ing_desc_wr_handle,
+    ing_desc_wr_len,
     sta_ref_valid,
     sta_ref_handle,
     set_valid_s0,
@@ -12,6 +15,7 @@ module cvy_buf_ref_chk (
     dec_count_s2,
     old_sum_s2,
     limit_s2,
+    ncell_s2,
     free_s2
 );
 
@@ -20,6 +24,9 @@ module cvy_buf_ref_chk (
   input logic clk;
   input logic rst_n;
   input logic init_done;
+  input logic ing_desc_wr_valid;
+  input logic [CELL_IDX_W-1:0] ing_desc_wr_handle;
+  input logic [LEN_W-1:0] ing_desc_wr_len;
   input logic sta_ref_valid;
   input logic [CELL_IDX_W-1:0] sta_ref_handle;
   input logic set_valid_s0;
@@ -30,6 +37,7 @@ module cvy_buf_ref_chk (
   input logic [PORT_W-1:0] dec_count_s2;
   input logic [PORT_W-1:0] old_sum_s2;
   input logic [PORT_W-1:0] limit_s2;
+  input logic [NCELL_W-1:0] ncell_s2;
   input logic free_s2;
 
   // shadow of every handle's set count and decrement sum
@@ -40,6 +48,17 @@ module cvy_buf_ref_chk (
   logic [PORT_W-1:0] shadow_count_s2;
   logic [PORT_W:0] shadow_sum_s2;
   logic [PORT_W:0] shadow_next_s2;
+  logic [NCELL_W-1:0] cells_q[NUM_CELL];
+  int desc_cells;
+
+  // cells of a frame from its descriptor length, computed apart from the RTL
+  assign desc_cells = (int'(ing_desc_wr_len) + CELL_BYTES - 1) / CELL_BYTES;
+
+  always_ff @(posedge clk) begin
+    if (ing_desc_wr_valid) begin
+      cells_q[ing_desc_wr_handle] <= NCELL_W'((desc_cells == 0) ? 1 : desc_cells);
+    end
+  end
 
   assign shadow_live_s2  = live_q[dec_handle_s2];
   assign shadow_count_s2 = count_q[dec_handle_s2];
@@ -156,6 +175,22 @@ module cvy_buf_ref_chk (
   a_free_on_last :
   assert property (dec_valid_s2 && shadow_live_s2 |-> free_s2 == (shadow_next_s2 == {1'b0, shadow_count_s2}))
   else $error("handle %0d freed out of step with its last reference", $sampled(dec_handle_s2));
+
+  a_cells_match :
+  assert property (dec_valid_s2 && shadow_live_s2 |-> ncell_s2 == cells_q[dec_handle_s2])
+  else
+    $error(
+        "handle %0d holds %0d cells, expected %0d",
+        $sampled(
+            dec_handle_s2
+        ),
+        $sampled(
+            ncell_s2
+        ),
+        $sampled(
+            cells_q[dec_handle_s2]
+        )
+    );
 
   a_known :
   assert property (dec_valid_s2 |-> !$isunknown({old_sum_s2, limit_s2}))

@@ -63,6 +63,7 @@ module cvy_ing_chan (
   parameter DEPTH = 32;
 
   localparam FREE_W = $clog2(DEPTH) + 1;
+  localparam CTRL_W = 8 + REASON_W;
   localparam REC_W = 1 + 1 + KEY_W + STAMP_W + 3 + 32 + 1 + 1 + CELL_W + 1 + BEAT_W + 1 + 1 + LEN_W + REASON_W + 1 + REASON_W + STAMP_W + 1;
 
   input wire clk;
@@ -147,32 +148,35 @@ module cvy_ing_chan (
   wire [STAMP_W-1:0] head_end_stamp;
   wire head_end_drop;
 
+  // the fields that steer the store sit in the low bits, which the queue
+  // hands out from registers
   assign push_data = {
-    rec_spec_abort,
-    rec_key_valid,
     rec_key,
     rec_key_stamp,
     rec_key_flags,
     rec_key_stamp32,
-    rec_cell_valid,
-    rec_cell_last,
     rec_cell_data,
-    rec_tail_valid,
     rec_tail_data,
-    rec_close_valid,
     rec_close_kind,
     rec_close_len,
-    rec_close_reason,
-    rec_end_valid,
     rec_end_reason,
     rec_end_stamp,
+    rec_spec_abort,
+    rec_key_valid,
+    rec_cell_valid,
+    rec_cell_last,
+    rec_tail_valid,
+    rec_close_valid,
+    rec_close_reason,
+    rec_end_valid,
     rec_end_drop
   };
-  assign {head_spec_abort, head_key_valid, head_key, head_key_stamp, head_key_flags, head_key_stamp32, head_cell_valid, head_cell_last, head_cell_data, head_tail_valid, head_tail_data, head_close_valid, head_close_kind, head_close_len, head_close_reason, head_end_valid, head_end_reason, head_end_stamp, head_end_drop} = head_data;
+  assign {head_key, head_key_stamp, head_key_flags, head_key_stamp32, head_cell_data, head_tail_data, head_close_kind, head_close_len, head_end_reason, head_end_stamp, head_spec_abort, head_key_valid, head_cell_valid, head_cell_last, head_tail_valid, head_close_valid, head_close_reason, head_end_valid, head_end_drop} = head_data;
 
   cvy_ing_fifo #(
-      .DEPTH(DEPTH),
-      .WIDTH(REC_W)
+      .DEPTH (DEPTH),
+      .WIDTH (REC_W),
+      .HEAD_W(CTRL_W)
   ) u_fifo (
       .clk(clk),
       .rst_n(rst_n),

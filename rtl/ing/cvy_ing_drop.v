@@ -76,8 +76,10 @@ module cvy_ing_drop (
         end
       end
 
+      // the free entry at wr_ptr takes the offer in every cycle, so only
+      // the pointer waits for the late valid
       always @(posedge clk) begin
-        if (push) begin
+        if (chan_drop_ready[g]) begin
           entry[wr_ptr] <= {
             chan_drop_reason[g*REASON_W+:REASON_W], chan_drop_source[g*PORT_W+:PORT_W]
           };

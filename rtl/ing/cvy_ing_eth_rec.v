@@ -195,6 +195,12 @@ module cvy_ing_eth_rec (
     end
   end
 
+  // the PDU byte masks are decoded here from the length, a stage ahead of
+  // their use, because the compares sit in front of the record queue
+  reg [CELL_BYTES-1:0] pdu_keep0_s7;
+  reg [CELL_BYTES-1:0] pdu_keep1_s7;
+  integer keep_index;
+
   always @(posedge clk) begin
     if (beat_valid_s6) begin
       beat_last_s7 <= beat_last_s6;
@@ -210,6 +216,10 @@ module cvy_ing_eth_rec (
       pdu_flags_s7 <= pdu_flags_s6;
       pdu_stamp_s7 <= pdu_stamp_s6;
       pdu_len_s7 <= pdu_len_s6;
+      for (keep_index = 0; keep_index < CELL_BYTES; keep_index = keep_index + 1) begin
+        pdu_keep0_s7[keep_index] <= (keep_index < pdu_len_s6);
+        pdu_keep1_s7[keep_index] <= (pdu_len_s6 > 7'd32) && (keep_index + 32 < pdu_len_s6);
+      end
       if (eth_store) begin
         eth_word[beat_index_s6[1:0]] <= beat_data_s6;
       end
@@ -247,7 +257,6 @@ module cvy_ing_eth_rec (
   reg [CELL_W-1:0] pdu_mask0;
   reg [CELL_W-1:0] pdu_mask1;
   wire [5:0] eth_rest;
-  wire [PLEN_W-1:0] pdu_len_hi;
   integer b;
 
   assign first_beat = (beat_index_s7 == {INDEX_W{1'b0}});
@@ -261,14 +270,13 @@ module cvy_ing_eth_rec (
   assign pdu_cell0 = {pdu_word[3], pdu_word[2], pdu_word[1], pdu_word[0]};
   assign pdu_cell1 = {pdu_word[7], pdu_word[6], pdu_word[5], pdu_word[4]};
   assign eth_rest = (beat_last_s7 && (frame_len_s7[4:0] != 5'd0)) ? {1'b0, frame_len_s7[4:0]} : 6'd32;
-  assign pdu_len_hi = pdu_len_s7 - 7'd32;
 
   // bytes past the end are stored as zero
   always @(*) begin
     for (b = 0; b < CELL_BYTES; b = b + 1) begin
       eth_mask[b*8+:8]  = (b < eth_rest) ? 8'hff : 8'h00;
-      pdu_mask0[b*8+:8] = (b < pdu_len_s7) ? 8'hff : 8'h00;
-      pdu_mask1[b*8+:8] = ((pdu_len_s7 > 7'd32) && (b < pdu_len_hi)) ? 8'hff : 8'h00;
+      pdu_mask0[b*8+:8] = {8{pdu_keep0_s7[b]}};
+      pdu_mask1[b*8+:8] = {8{pdu_keep1_s7[b]}};
     end
   end
 

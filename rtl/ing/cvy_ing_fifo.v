@@ -12,8 +12,15 @@ module cvy_ing_fifo (
   parameter DEPTH = 32;
   parameter WIDTH = 64;
 
+  // the low HEAD_W bits of the head entry and its valid come straight from
+  // registers, the rest through a four-way select
+  parameter HEAD_W = 8;
+
   localparam ADDR_W = $clog2(DEPTH);
   localparam COUNT_W = ADDR_W + 1;
+  localparam SLOTS = 4;
+  localparam SLOT_CNT_W = 3;
+  localparam [SLOT_CNT_W-1:0] SLOT_FULL = SLOTS;
 
   input wire clk;
   input wire rst_n;
@@ -21,7 +28,7 @@ module cvy_ing_fifo (
   input wire [WIDTH-1:0] push_data;
   input wire pop;
   output wire head_valid;
-  output wire [WIDTH-1:0] head_data;
+  output reg [WIDTH-1:0] head_data;
   output wire [COUNT_W-1:0] free;
 
   reg [ADDR_W-1:0] wr_ptr;
@@ -29,33 +36,37 @@ module cvy_ing_fifo (
   reg [COUNT_W-1:0] count;
   reg [COUNT_W-1:0] in_ram;
   reg read_pending;
-  reg out_valid;
-  reg [WIDTH-1:0] out_data;
-  reg spare_valid;
-  reg [WIDTH-1:0] spare_data;
+  reg popped;
+  reg [SLOT_CNT_W-1:0] slot_count;
+  reg [SLOTS-1:0] head_sel;
+  reg [SLOTS-1:0] tail_sel;
+  reg [WIDTH-1:0] slot[0:SLOTS-1];
+  reg [HEAD_W-1:0] head_low[0:SLOTS-1];
+  reg [WIDTH-1:0] ring_data;
+  reg view_valid;
+  reg [HEAD_W-1:0] view_low;
 
   wire [WIDTH-1:0] rd_data;
-  wire pop_fire;
-  wire [1:0] held;
-  wire room_now;
-  wire room_on_pop;
   wire rd_en;
-  wire [COUNT_W-1:0] in_ram_kept;
-  wire [COUNT_W-1:0] in_ram_read;
+  wire [SLOTS-1:0] view_sel;
+  wire [SLOT_CNT_W-1:0] slots_left;
+  wire [SLOT_CNT_W-1:0] land_at;
+  wire [SLOT_CNT_W-1:0] slots_next;
+  wire pop_fire;
+  wire [HEAD_W-1:0] low_next[0:SLOTS-1];
+  integer index;
 
-  // A read goes out while fewer than two entries are held or in flight,
-  // counting the one a pop takes. The pop, which arrives late, only selects
-  // between two conditions known from registers.
-  assign pop_fire = pop && out_valid;
-  assign held = {1'b0, out_valid} + {1'b0, spare_valid} + {1'b0, read_pending};
-  assign room_now = (held < 2'd2);
-  assign room_on_pop = (held == 2'd2) && out_valid;
-  assign rd_en = (in_ram != {COUNT_W{1'b0}}) && (room_now || (room_on_pop && pop));
-  assign in_ram_kept = in_ram + {{(COUNT_W - 1) {1'b0}}, push};
-  assign in_ram_read = in_ram_kept - 1'b1;
-
-  assign head_valid = out_valid;
-  assign head_data = out_data;
+  // A pop takes effect one cycle late, from the register popped, and the
+  // head shown in that cycle is the entry behind it. The late pop then
+  // reaches a single register and none of the queue state.
+  assign slots_left = slot_count - {{(SLOT_CNT_W - 1) {1'b0}}, popped};
+  assign land_at = slots_left;
+  assign view_sel = popped ? {head_sel[SLOTS-2:0], head_sel[SLOTS-1]} : head_sel;
+  assign slots_next = slots_left + {{(SLOT_CNT_W - 1) {1'b0}}, read_pending};
+  assign pop_fire = pop && view_valid;
+  assign head_valid = view_valid;
+  assign rd_en = (in_ram != {COUNT_W{1'b0}}) &&
+      (slot_count + {{(SLOT_CNT_W - 1) {1'b0}}, read_pending} < SLOT_FULL);
   assign free = DEPTH[COUNT_W-1:0] - count;
 
   cvy_ram_tp #(
@@ -79,6 +90,7 @@ module cvy_ing_fifo (
       count <= {COUNT_W{1'b0}};
       in_ram <= {COUNT_W{1'b0}};
       read_pending <= 1'b0;
+      popped <= 1'b0;
     end else begin
       if (push) begin
         wr_ptr <= wr_ptr + 1'b1;
@@ -86,43 +98,82 @@ module cvy_ing_fifo (
       if (rd_en) begin
         rd_ptr <= rd_ptr + 1'b1;
       end
-      count <= count + {{(COUNT_W - 1) {1'b0}}, push} - {{(COUNT_W - 1) {1'b0}}, pop_fire};
-      in_ram <= rd_en ? in_ram_read : in_ram_kept;
+      count <= count + {{(COUNT_W - 1) {1'b0}}, push} - {{(COUNT_W - 1) {1'b0}}, popped};
+      in_ram <= in_ram + {{(COUNT_W - 1) {1'b0}}, push} - {{(COUNT_W - 1) {1'b0}}, rd_en};
       read_pending <= rd_en;
+      popped <= pop_fire;
     end
   end
 
-  // two-entry output stage hides the read latency
+  // output slots, a ring of four
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid   <= 1'b0;
-      spare_valid <= 1'b0;
-    end else if (!out_valid || pop_fire) begin
-      if (spare_valid) begin
-        out_valid   <= 1'b1;
-        spare_valid <= read_pending;
-      end else begin
-        out_valid <= read_pending;
+      slot_count <= {SLOT_CNT_W{1'b0}};
+      head_sel   <= {{(SLOTS - 1) {1'b0}}, 1'b1};
+      tail_sel   <= {{(SLOTS - 1) {1'b0}}, 1'b1};
+    end else begin
+      slot_count <= slots_next;
+      head_sel   <= view_sel;
+      if (read_pending) begin
+        tail_sel <= {tail_sel[SLOTS-2:0], tail_sel[SLOTS-1]};
       end
-    end else if (read_pending) begin
-      spare_valid <= 1'b1;
     end
   end
 
-  // At most two entries are held or in flight, so a read lands while the
-  // spare is empty. The spare can then take every read whether or not it is
-  // kept, which leaves the pop out of its wide enable.
   always @(posedge clk) begin
-    if (!out_valid || pop_fire) begin
-      if (spare_valid) begin
-        out_data <= spare_data;
-      end else if (read_pending) begin
-        out_data <= rd_data;
+    for (index = 0; index < SLOTS; index = index + 1) begin
+      if (read_pending && tail_sel[index]) begin
+        slot[index] <= rd_data;
       end
     end
-    if (read_pending) begin
-      spare_data <= rd_data;
+  end
+
+  always @* begin
+    ring_data = {WIDTH{1'b0}};
+    for (index = 0; index < SLOTS; index = index + 1) begin
+      ring_data = ring_data | (slot[index] & {WIDTH{view_sel[index]}});
+    end
+    head_data = {ring_data[WIDTH-1:HEAD_W], view_low};
+  end
+
+  // The low bits also sit in a queue that shifts by the pop of the last
+  // cycle. Their next head and the next valid are prepared from registers,
+  // and the pop of this cycle only picks one of two. The pick takes the pop
+  // without its valid, because a pop comes only with a valid head.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      view_valid <= 1'b0;
+    end else if (pop) begin
+      view_valid <= (slots_next > {{(SLOT_CNT_W - 1) {1'b0}}, 1'b1});
+    end else begin
+      view_valid <= (slots_next != {SLOT_CNT_W{1'b0}});
     end
   end
+
+  always @(posedge clk) begin
+    view_low <= pop ? low_next[1] : low_next[0];
+  end
+
+  genvar position;
+
+  generate
+    for (position = 0; position < SLOTS; position = position + 1) begin : g_low
+      localparam [SLOT_CNT_W-1:0] POSITION = position;
+      wire [HEAD_W-1:0] behind;
+
+      if (position < SLOTS - 1) begin : g_shift
+        assign behind = head_low[position+1];
+      end else begin : g_last
+        assign behind = head_low[position];
+      end
+
+      assign low_next[position] = (read_pending && (land_at == POSITION)) ? rd_data[HEAD_W-1:0] :
+          popped ? behind : head_low[position];
+
+      always @(posedge clk) begin
+        head_low[position] <= low_next[position];
+      end
+    end
+  endgenerate
 
 endmodule

@@ -5,8 +5,8 @@ module cvy_ing_fifo_chk (
     pop,
     head_valid,
     free,
-    out_valid,
-    spare_valid,
+    popped,
+    slot_count,
     read_pending
 );
 
@@ -20,8 +20,8 @@ module cvy_ing_fifo_chk (
   input logic pop;
   input logic head_valid;
   input logic [COUNT_W-1:0] free;
-  input logic out_valid;
-  input logic spare_valid;
+  input logic popped;
+  input logic [2:0] slot_count;
   input logic read_pending;
 
   no_overflow :
@@ -36,14 +36,18 @@ module cvy_ing_fifo_chk (
   assert property (@(posedge clk) disable iff (!rst_n) int'(free) <= DEPTH)
   else $error("queue count out of range");
 
-  // the output stage takes every read without a check of its own
+  // the output slots take every read without a check of their own
   read_room :
-  assert property (@(posedge clk) disable iff (!rst_n) read_pending |-> !spare_valid)
-  else $error("read lands on a full output stage");
+  assert property (@(posedge clk) disable iff (!rst_n) read_pending |-> slot_count - popped < 4)
+  else $error("read lands on full output slots");
 
-  spare_behind_out :
-  assert property (@(posedge clk) disable iff (!rst_n) spare_valid |-> out_valid)
-  else $error("spare entry without a head entry");
+  head_valid_count :
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid == (slot_count - popped != 0))
+  else $error("head valid out of step with the output slots");
+
+  popped_held :
+  assert property (@(posedge clk) disable iff (!rst_n) popped |-> slot_count != 0)
+  else $error("pop taken from empty output slots");
 
 endmodule
 
@@ -56,7 +60,7 @@ bind cvy_ing_fifo cvy_ing_fifo_chk #(
     .pop(pop),
     .head_valid(head_valid),
     .free(free),
-    .out_valid(out_valid),
-    .spare_valid(spare_valid),
+    .popped(popped),
+    .slot_count(slot_count),
     .read_pending(read_pending)
 );

@@ -133,19 +133,35 @@ module cvy_ing_res (
   end
 
   // descriptors, registered next to the PDU messages they precede
+  //
+  // The grant comes from a registered turn, so the wide data select does
+  // not wait for the other channels' requests. The turn passes to a channel
+  // left waiting, round robin, and stays with the last winner when none
+  // waits.
+  reg  [NUM_CHAN-1:0] desc_turn;
+  wire [NUM_CHAN-1:0] desc_wait;
   wire [NUM_CHAN-1:0] desc_pick;
+
+  assign desc_grant = desc_req & desc_turn;
+  assign desc_wait  = desc_req & ~desc_turn;
 
   cvy_ing_rr #(
       .N(NUM_CHAN)
   ) u_desc_rr (
       .clk  (clk),
       .rst_n(rst_n),
-      .req  (desc_req),
+      .req  (desc_wait),
       .take (1'b1),
       .grant(desc_pick)
   );
 
-  assign desc_grant = desc_pick;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_turn <= {{(NUM_CHAN - 1) {1'b0}}, 1'b1};
+    end else if (desc_wait != {NUM_CHAN{1'b0}}) begin
+      desc_turn <= desc_pick;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -153,9 +169,9 @@ module cvy_ing_res (
       ing_desc_wr_handle <= {CELL_IDX_W{1'b0}};
       ing_desc_wr_data   <= {DESC_W{1'b0}};
     end else begin
-      ing_desc_wr_valid <= (desc_req != {NUM_CHAN{1'b0}});
+      ing_desc_wr_valid <= (desc_grant != {NUM_CHAN{1'b0}});
       for (c = 0; c < NUM_CHAN; c = c + 1) begin
-        if (desc_pick[c]) begin
+        if (desc_turn[c]) begin
           ing_desc_wr_handle <= desc_handle[c*CELL_IDX_W+:CELL_IDX_W];
           ing_desc_wr_data   <= desc_data[c*DESC_W+:DESC_W];
         end

@@ -15,15 +15,28 @@ module cvy_ing_rr (
   output wire [N-1:0] grant;
 
   // requesters after the last winner come first
-  reg  [N-1:0] after_last;
-  wire [N-1:0] req_after;
-  wire [N-1:0] first_after;
-  wire [N-1:0] first_any;
+  //
+  // A requester loses to every requester ahead of it, and that order comes
+  // from after_last alone, so a request passes through one masked OR.
+  reg  [  N-1:0] after_last;
+  wire [N*N-1:0] ahead;
 
-  assign req_after = req & after_last;
-  assign first_after = req_after & (~req_after + {{(N - 1) {1'b0}}, 1'b1});
-  assign first_any = req & (~req + {{(N - 1) {1'b0}}, 1'b1});
-  assign grant = (req_after != {N{1'b0}}) ? first_after : first_any;
+  genvar g;
+  genvar other;
+
+  generate
+    for (g = 0; g < N; g = g + 1) begin : g_grant
+      for (other = 0; other < N; other = other + 1) begin : g_other
+        if (other < g) begin : g_below
+          assign ahead[g*N+other] = after_last[other] | ~after_last[g];
+        end else begin : g_above
+          assign ahead[g*N+other] = after_last[other] & ~after_last[g];
+        end
+      end
+
+      assign grant[g] = req[g] && ((req & ahead[g*N+:N]) == {N{1'b0}});
+    end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

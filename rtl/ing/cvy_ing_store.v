@@ -152,10 +152,11 @@ module cvy_ing_store (
   wire spec_pending;
   wire key_now;
   wire key_wait;
-  wire dead_now;
+  wire key_fresh;
   wire keyed_now;
   wire entry_now;
   wire frame_entry_now;
+  wire frame_entry_next;
   wire [KEY_W-1:0] key_info;
   wire [2:0] flags_info;
   wire [31:0] stamp32_info;
@@ -175,28 +176,38 @@ module cvy_ing_store (
   assign spec_pending = rec_spec_abort && phase_from[PH_SPEC];
   assign key_now = head_valid && rec_key_valid && !key_done && !spec_pending && !end_block;
   assign key_wait = head_valid && rec_key_valid && !key_done && !spec_pending && end_block;
-  assign dead_now = dead || (key_now && !room);
+
+  // The phases are chosen as if a key had room, which keeps the late room
+  // input away from them. A cell taken in the cycle of a key that finds no
+  // room is returned by the frame's abort, and a close or end waits one
+  // cycle for the key's outcome.
   assign keyed_now = keyed || key_now;
-  assign entry_now = entry || (key_now && room);
-  assign frame_entry_now = frame_entry || (key_now && room);
-  assign key_info = key_now ? rec_key : saved_key;
-  assign flags_info = key_now ? rec_key_flags : saved_flags;
-  assign stamp32_info = key_now ? rec_key_stamp32 : saved_stamp32;
+  assign entry_now = entry || key_now;
+  assign frame_entry_now = frame_entry || key_now;
+  assign frame_entry_next = frame_entry || (key_now && room);
+
+  // The key fields are selected by the record alone, which keeps the wide
+  // selects off key_now. This differs from key_now only while a key waits
+  // or a speculative abort runs, and no close or end reads the fields then.
+  assign key_fresh = rec_key_valid && !key_done;
+  assign key_info = key_fresh ? rec_key : saved_key;
+  assign flags_info = key_fresh ? rec_key_flags : saved_flags;
+  assign stamp32_info = key_fresh ? rec_key_stamp32 : saved_stamp32;
 
   // a key goes out only with room, in the cycle the room is seen
   assign key_valid = key_now && room;
   assign key = rec_key;
   assign key_stamp = rec_key_stamp;
 
-  assign close_ok = keyed_now && entry_now && !dead_now && (rec_close_reason == RSN_NONE);
+  assign close_ok = keyed_now && entry_now && !dead && (rec_close_reason == RSN_NONE);
   assign drop_case = !(keyed_now && entry_now);
 
   always @(*) begin
     need[PH_SPEC]  = rec_spec_abort;
-    need[PH_CUR]   = rec_cell_valid && !dead_now && !cur_ok;
-    need[PH_NEXT]  = rec_cell_valid && !dead_now && !rec_cell_last && !next_ok;
-    need[PH_WRITE] = rec_cell_valid && !dead_now;
-    need[PH_TAIL]  = rec_tail_valid && !dead_now;
+    need[PH_CUR]   = rec_cell_valid && !dead && !cur_ok;
+    need[PH_NEXT]  = rec_cell_valid && !dead && !rec_cell_last && !next_ok;
+    need[PH_WRITE] = rec_cell_valid && !dead;
+    need[PH_TAIL]  = rec_tail_valid && !dead;
     need[PH_HEAD]  = rec_close_valid && close_ok && !head_ok;
     need[PH_CLOSE] = rec_close_valid;
     need[PH_END]   = rec_end_valid;
@@ -259,7 +270,9 @@ module cvy_ing_store (
           done = wr_done;
         end
         PH_CLOSE: begin
-          if (close_ok) begin
+          if (key_now) begin
+            done = 1'b0;
+          end else if (close_ok) begin
             desc_req = 1'b1;
             done = desc_grant;
           end else begin
@@ -270,7 +283,9 @@ module cvy_ing_store (
           end_merge = done && rec_end_valid && (frame_entry_now || !rec_end_drop);
         end
         PH_END: begin
-          if (!frame_entry_now && rec_end_drop) begin
+          if (key_now) begin
+            done = 1'b0;
+          end else if (!frame_entry_now && rec_end_drop) begin
             drop_valid = drop_ready;
             drop_reason = rec_end_reason;
             drop_source = source;
@@ -372,7 +387,7 @@ module cvy_ing_store (
           dead <= 1'b1;
         end
       end
-      frame_entry <= frame_entry_now;
+      frame_entry <= frame_entry_next;
 
       // cells
       if (done && (current == PH_CUR || current == PH_NEXT || current == PH_HEAD)) begin

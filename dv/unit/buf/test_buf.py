@@ -559,6 +559,8 @@ async def start(dut, seed_offset=0):
         if env.get("buf_init_done"):
             break
         assert env.get("buf_free_valid") == 0, "free list offered before init done"
+        assert env.get("buf_rd_rsp_valid") == 0, "cell read response without a request"
+        assert env.get("buf_desc_rsp_valid") == 0, "descriptor response without a request"
         assert cycles <= INIT_EDGES, "initialization sweep too long"
     dut._log.info("init done after %d cycles", cycles)
     assert cycles == INIT_EDGES, f"init done after {cycles} cycles, expected {INIT_EDGES}"
@@ -1421,6 +1423,82 @@ async def test_drop_burst_with_frees(dut):
     await bench.drain()
     await settle_free_walk(env)
     assert bench.frees == len(drops) + len(lasts)
+    check_count(env)
+    assert env.get("buf_free_count") == NUM_CELL
+    finish(env)
+
+
+@cocotb.test()
+async def test_desc_reads_beside_commits(dut):
+    """Descriptor reads offered in every cycle beside commits, which take
+    the descriptor read port for the cell counts: the reads wait, return
+    every descriptor in request order, and every free still carries the
+    cell count of its descriptor's length."""
+    env = await start(dut, 909)
+    env.make_frames = False
+    bench = RefBench(env)
+    frames = await build_frames(env, [env.rng.randint(1, 8) for _ in range(96)])
+    bench.add(frames)
+    handles = [handle for handle, _ in frames]
+    await bench.tick()
+
+    pending = deque()
+    current = None
+    tag = 0
+    requested = 0
+    answered = 0
+    not_ready = 0
+
+    def step_reads(offer):
+        nonlocal current, tag, requested, answered, not_ready
+        if env.get("buf_desc_rsp_valid"):
+            assert pending, "descriptor response without a request"
+            want_tag, handle = pending.popleft()
+            assert env.get("buf_desc_rsp_tag") == want_tag, "descriptor responses out of order"
+            got = env.get("buf_desc_rsp_data")
+            want = env.model.desc[handle]
+            if got != want:
+                env.fail(f"descriptor of handle {handle} read as {got:#x}, expected {want:#x}")
+            answered += 1
+        if current is None and offer:
+            current = (tag, env.rng.choice(handles))
+            tag = (tag + 1) & TAG_MASK
+            requested += 1
+        if current is None:
+            env.put("egr_desc_rd_valid", 0)
+            return
+        env.put("egr_desc_rd_valid", 1)
+        env.put("egr_desc_rd_tag", current[0])
+        env.put("egr_desc_rd_handle", current[1])
+        if env.get("egr_desc_rd_ready"):
+            pending.append(current)
+            current = None
+        else:
+            not_ready += 1
+
+    # a read request in every cycle, commits in most of them, then reads alone
+    commits = deque(frames)
+    while commits:
+        if env.rng.random() < 0.7:
+            handle, _ = commits.popleft()
+            bench.set(handle, env.rng.randint(1, 3))
+        step_reads(True)
+        await bench.tick()
+    for _ in range(32):
+        step_reads(True)
+        await bench.tick()
+    for _ in range(16):
+        step_reads(False)
+        await bench.tick()
+    env.put("egr_desc_rd_valid", 0)
+    dut._log.info("%d descriptor reads, ready low in %d cycles", answered, not_ready)
+    assert not_ready > 0, "the commits never held a descriptor read back"
+    assert answered == requested, f"{answered} of {requested} descriptor reads answered"
+    assert not pending and current is None
+
+    await bench.drain()
+    await settle_free_walk(env)
+    assert bench.frees == len(frames)
     check_count(env)
     assert env.get("buf_free_count") == NUM_CELL
     finish(env)

@@ -358,10 +358,14 @@ class Env:
         self.drive_idle()
         await ClockCycles(dut.clk, 5)
         dut.rst_n.value = 1
-        await ClockCycles(dut.clk, 5)
+        for cycle in range(5):
+            await ReadOnly()
+            self.check_silent()
+            await RisingEdge(dut.clk)
         # every ready stays low until initialization has finished
         for cycle in range(20):
             await ReadOnly()
+            self.check_silent()
             for port in range(4):
                 if int(getattr(dut, "eth%d_rx_tready" % port).value):
                     self.error("Ethernet ready before init_done")
@@ -370,6 +374,12 @@ class Env:
             await RisingEdge(dut.clk)
         cocotb.start_soon(self.run())
         dut.init_done.value = 1
+
+    def check_silent(self):
+        for name in ("ing_free_pop", "ing_cell_wr_valid", "ing_desc_wr_valid", "ing_abort_valid", "ing_key_valid",
+                     "ing_pdu_valid", "ing_pdu_handle_valid", "ing_end_valid", "ing_drop_valid"):
+            if int(getattr(self.dut, name).value):
+                self.error("%s raised before any input" % name)
 
     async def run(self):
         dut = self.dut
