@@ -1,10 +1,14 @@
+import math
 import struct
 
 import model_path  # noqa: F401
+from cryptography.hazmat.primitives.ciphers import algorithms
+from cryptography.hazmat.primitives.cmac import CMAC
 
 from cvy_frames import (DLC_LENGTHS, TPID_CTAG, TPID_STAG, CanFrame, Pdu, build_ipv4_udp,
                         build_tunnel_payload, can_beats, ipv4_checksum)
-from cvy_model import NUM_ETH
+from cvy_model import (NUM_ETH, REG_STATUS, RSN_FRESHNESS, RSN_INVALID_KEY, RSN_MAC, RSN_NONE,
+                       RSN_SHORT_SECURED)
 from cvy_tables import (KEY_FORCED_MASK, NUM_CAN, PORT_ETH0, Action, can_key, eth_key, udp_key)
 
 ETHERTYPES = (0x88F7, 0x86DD, 0x1234, 0x22F0)
@@ -240,3 +244,131 @@ class Traffic:
             field_mask = rng.getrandbits(34) | rng.getrandbits(34)
         return key, field_mask & ~KEY_FORCED_MASK
 
+
+
+# cycles of the 600 MHz time base in one ns
+CYCLES_PER_NS = 65536 / (65536 + 43691)
+# a CAN FD frame outside its data bytes, counted at the data phase rate
+CAN_FRAME_BITS = 67
+
+REG_SEC_CFG = 0x0500
+REG_SEC_WINDOW = 0x0504
+REG_KEY_VALUE0 = 0x0600
+REG_KEY_CMD = 0x0610
+STATUS_KEY_BUSY = 1 << 4
+
+
+def wire_ns(length, gbps=10):
+    """Time on the wire of an Ethernet frame, FCS, preamble and gap included."""
+    return (max(length, 60) + 24) * 8 / gbps
+
+
+def can_bus_ns(length, mbps=8):
+    return (CAN_FRAME_BITS + 8 * length) * 1000 / mbps
+
+
+class LineRate:
+    """Gaps for the Ethernet receive driver that start each frame one wire
+    time after the previous one. The driver takes a beat every three
+    cycles, so a frame of n beats starts 3 n + gap cycles after the one
+    before."""
+
+    def __init__(self, gbps=10, start=0.0):
+        self.gbps = gbps
+        self.time = start
+        self.cycle = math.ceil(start)
+        self.sent_ns = 0.0
+
+    def gap(self, frame):
+        self.time += wire_ns(len(frame), self.gbps) * CYCLES_PER_NS
+        self.sent_ns += wire_ns(len(frame), self.gbps)
+        start = math.ceil(self.time)
+        beats = (len(frame) + 7) // 8
+        gap = max(0, start - self.cycle - 3 * beats)
+        self.cycle += 3 * beats + gap
+        return gap
+
+
+def cmac(key, message):
+    mac = CMAC(algorithms.AES(key))
+    mac.update(message)
+    return mac.finalize()
+
+
+class Security:
+    """Security profiles, keys and secured PDUs. Where the environment has
+    no security registers of its own, the commit check of the interface
+    specification is applied in the model in its place."""
+
+    def __init__(self, env):
+        self.env = env
+        self.keys = {}
+        self.profiles = {}
+        self.sent = {}
+        self.native = hasattr(env, "set_sec_profile") and hasattr(env, "load_key")
+        if not self.native:
+            env.model.mac_check = self.check
+
+    async def write(self, address, value):
+        _, error = await self.env.access(True, address, value)
+        if error:
+            self.env.errors.append("write 0x%04x = 0x%08x: pslverr set" % (address, value))
+
+    async def profile(self, number, mac_len=16, fresh_len=4, fresh_bits=32, window=1 << 16):
+        self.profiles[number] = (mac_len, fresh_len, fresh_bits, window)
+        if self.native:
+            await self.env.set_sec_profile(number, mac_len, fresh_len, fresh_bits, window)
+            return
+        await self.write(REG_SEC_CFG + 0x10 * number, mac_len | fresh_len << 8 | fresh_bits << 16)
+        await self.write(REG_SEC_WINDOW + 0x10 * number, window)
+
+    async def key(self, index, key):
+        self.keys[index] = key
+        if self.native:
+            await self.env.load_key(index, key)
+            return
+        value = int.from_bytes(key, "big")
+        for word in range(4):
+            await self.write(REG_KEY_VALUE0 + 4 * word, value >> 32 * word & 0xFFFFFFFF)
+        await self.write(REG_KEY_CMD, index)
+        for _ in range(200):
+            if not await self.env.read(REG_STATUS, check=False) & STATUS_KEY_BUSY:
+                break
+        else:
+            self.env.errors.append("key %d still busy after 200 status reads" % index)
+
+    def data(self, action, payload):
+        """PDU data for a secured route: payload, the next freshness value
+        of the route truncated, and the truncated MAC."""
+        mac_len, fresh_len, fresh_bits, _ = self.profiles[action.sec_prof]
+        fresh = self.sent.get(action.state_idx, 0) + 1
+        self.sent[action.state_idx] = fresh
+        sent_bits = fresh & ((1 << fresh_bits) - 1)
+        message = action.data_id.to_bytes(2, "big") + payload + fresh.to_bytes(8, "big")
+        tag = cmac(self.keys[action.key_idx], message)
+        return payload + sent_bits.to_bytes(fresh_len, "big") + tag[:mac_len]
+
+    def check(self, action, outcome, pdu):
+        mac_len, fresh_len, fresh_bits, window = self.profiles.get(action.sec_prof, (3, 0, 0, 0))
+        data = pdu.data
+        if len(data) < fresh_len + mac_len:
+            return RSN_SHORT_SECURED
+        key = self.keys.get(action.key_idx)
+        if key is None:
+            return RSN_INVALID_KEY
+        payload = data[:len(data) - fresh_len - mac_len]
+        received = int.from_bytes(data[len(payload):len(data) - mac_len], "big") & ((1 << fresh_bits) - 1)
+        state = self.env.model.state[action.state_idx]
+        last = state.fresh
+        mask = (1 << fresh_bits) - 1
+        candidate = (last & ~mask | received) & ((1 << 64) - 1)
+        if candidate <= last:
+            candidate = (candidate + (1 << fresh_bits)) & ((1 << 64) - 1)
+        if (candidate - last) & ((1 << 64) - 1) > window:
+            return RSN_FRESHNESS
+        tag = cmac(key, action.data_id.to_bytes(2, "big") + payload + candidate.to_bytes(8, "big"))
+        if tag[:mac_len] != data[len(data) - mac_len:]:
+            return RSN_MAC
+        outcome.fresh = candidate
+        state.fresh = candidate
+        return RSN_NONE
