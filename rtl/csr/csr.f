@@ -6,3 +6,6 @@ rtl/csr/cvy_csr_count.v
 rtl/csr/cvy_csr_cnt.v
 rtl/csr/cvy_csr_fifo.v
 rtl/csr/cvy_csr_log.v
+rtl/csr/cvy_csr_port.v
+rtl/csr/cvy_csr_bank.v
+rtl/csr/cvy_csr_snap.v

@@ -85,12 +85,36 @@ module cvy_csr (
     ing_drop_reason,
     ing_drop_source,
     egr_drop_valid,
-    egr_sent_valid
+    egr_sent_valid,
+    eth_rx_beat,
+    eth_rx_last,
+    eth_rx_keep,
+    eth_tx_beat,
+    eth_tx_last,
+    eth_tx_user,
+    eth_tx_keep,
+    can_rx_beat,
+    can_rx_last,
+    can_rx_dlc,
+    can_rx_fdf,
+    can_tx_beat,
+    can_tx_last,
+    can_tx_error,
+    can_tx_dlc,
+    can_tx_fdf,
+    csr_cnt_snap,
+    csr_cnt_rd_valid,
+    csr_cnt_rd_index,
+    sta_cnt_swap,
+    sta_cnt_rd_done,
+    sta_cnt_rd_accept,
+    sta_cnt_rd_drop
 );
 
   `include "cvy_defs.vh"
   `include "cvy_regs.vh"
 
+  localparam FRAME_LEN_W = 16;
   localparam [31:0] IRQ_BITS = (32'd1 << IRQ_DROP_LOGGED_BIT) | (32'd1 << IRQ_LOG_OVERFLOW_BIT) |
       (32'd1 << IRQ_CMD_DONE_BIT) | (32'd1 << IRQ_TIME_STEP_BIT) | (32'd1 << IRQ_KEY_DONE_BIT);
 
@@ -181,6 +205,29 @@ module cvy_csr (
   input wire [PORT_W-1:0] ing_drop_source;
   input wire [NUM_PORT-1:0] egr_drop_valid;
   input wire [NUM_PORT-1:0] egr_sent_valid;
+  input wire [NUM_ETH-1:0] eth_rx_beat;
+  input wire [NUM_ETH-1:0] eth_rx_last;
+  input wire [NUM_ETH*KEEP_W-1:0] eth_rx_keep;
+  input wire [NUM_ETH-1:0] eth_tx_beat;
+  input wire [NUM_ETH-1:0] eth_tx_last;
+  input wire [NUM_ETH-1:0] eth_tx_user;
+  input wire [NUM_ETH*KEEP_W-1:0] eth_tx_keep;
+  input wire [NUM_CAN-1:0] can_rx_beat;
+  input wire [NUM_CAN-1:0] can_rx_last;
+  input wire [NUM_CAN*DLC_W-1:0] can_rx_dlc;
+  input wire [NUM_CAN-1:0] can_rx_fdf;
+  input wire [NUM_CAN-1:0] can_tx_beat;
+  input wire [NUM_CAN-1:0] can_tx_last;
+  input wire [NUM_CAN-1:0] can_tx_error;
+  input wire [NUM_CAN*DLC_W-1:0] can_tx_dlc;
+  input wire [NUM_CAN-1:0] can_tx_fdf;
+  output wire csr_cnt_snap;
+  output wire csr_cnt_rd_valid;
+  output wire [STATE_IDX_W-1:0] csr_cnt_rd_index;
+  input wire sta_cnt_swap;
+  input wire sta_cnt_rd_done;
+  input wire [COUNTER_W-1:0] sta_cnt_rd_accept;
+  input wire [COUNTER_W-1:0] sta_cnt_rd_drop;
 
   // setup phase, registered
   reg access_q;
@@ -215,6 +262,13 @@ module cvy_csr (
   wire [APB_DATA_W-1:0] cnt_data;
   wire log_hit;
   wire [APB_DATA_W-1:0] log_data;
+  wire snap_hit;
+  wire [APB_DATA_W-1:0] snap_data;
+  wire snap_refused;
+  wire [NUM_PORT-1:0] rx_frame_valid;
+  wire [NUM_PORT*FRAME_LEN_W-1:0] rx_frame_len;
+  wire [NUM_PORT-1:0] tx_frame_valid;
+  wire [NUM_PORT*FRAME_LEN_W-1:0] tx_frame_len;
   wire log_pop;
   wire log_logged;
   wire log_overflow;
@@ -261,7 +315,7 @@ module cvy_csr (
   assign cmd_addr = addr_q == REG_TBL_CMD || addr_q == REG_ST_CMD;
   assign cmd_refused = cmd_addr && (tbl_busy || st_busy || !init_done);
   assign key_refused = addr_q == REG_KEY_CMD && (key_busy || !init_done);
-  assign refused = write_q && (cmd_refused || key_refused);
+  assign refused = (write_q && (cmd_refused || key_refused)) || snap_refused;
 
   // every decode below is exact, so an unmapped write reaches no register
   assign wr_en = access_q && write_q && !refused;
@@ -332,8 +386,8 @@ module cvy_csr (
       REG_IRQ_STATUS: rd_data = irq_status_q;
       REG_IRQ_ENABLE: rd_data = irq_enable_q;
       default: begin
-        rd_hit  = cfg_hit || cmd_hit || sec_hit || cnt_hit || log_hit;
-        rd_data = cfg_data | cmd_data | sec_data | cnt_data | log_data;
+        rd_hit  = cfg_hit || cmd_hit || sec_hit || cnt_hit || log_hit || snap_hit;
+        rd_data = cfg_data | cmd_data | sec_data | cnt_data | log_data | snap_data;
       end
     endcase
   end
@@ -444,6 +498,114 @@ module cvy_csr (
       .ing_drop_valid(ing_drop_valid),
       .ing_drop_reason(ing_drop_reason),
       .egr_drop_valid(egr_drop_valid)
+  );
+
+  // frames seen whole on the ports, CAN buses first
+  genvar port;
+  generate
+    for (port = 0; port < NUM_PORT; port = port + 1) begin : g_port
+      if (port < NUM_CAN) begin : g_can
+        cvy_csr_port #(
+            .CAN(1),
+            .FRAME_LEN_W(FRAME_LEN_W)
+        ) u_rx (
+            .clk(clk),
+            .rst_n(rst_n),
+            .beat(can_rx_beat[port]),
+            .last(can_rx_last[port]),
+            .error(1'b0),
+            .keep({KEEP_W{1'b0}}),
+            .dlc(can_rx_dlc[port*DLC_W+:DLC_W]),
+            .fdf(can_rx_fdf[port]),
+            .frame_valid(rx_frame_valid[port]),
+            .frame_len(rx_frame_len[port*FRAME_LEN_W+:FRAME_LEN_W])
+        );
+
+        cvy_csr_port #(
+            .CAN(1),
+            .FRAME_LEN_W(FRAME_LEN_W)
+        ) u_tx (
+            .clk(clk),
+            .rst_n(rst_n),
+            .beat(can_tx_beat[port]),
+            .last(can_tx_last[port]),
+            .error(can_tx_error[port]),
+            .keep({KEEP_W{1'b0}}),
+            .dlc(can_tx_dlc[port*DLC_W+:DLC_W]),
+            .fdf(can_tx_fdf[port]),
+            .frame_valid(tx_frame_valid[port]),
+            .frame_len(tx_frame_len[port*FRAME_LEN_W+:FRAME_LEN_W])
+        );
+      end else begin : g_eth
+        localparam ETH = port - NUM_CAN;
+
+        cvy_csr_port #(
+            .FRAME_LEN_W(FRAME_LEN_W)
+        ) u_rx (
+            .clk(clk),
+            .rst_n(rst_n),
+            .beat(eth_rx_beat[ETH]),
+            .last(eth_rx_last[ETH]),
+            .error(1'b0),
+            .keep(eth_rx_keep[ETH*KEEP_W+:KEEP_W]),
+            .dlc({DLC_W{1'b0}}),
+            .fdf(1'b0),
+            .frame_valid(rx_frame_valid[port]),
+            .frame_len(rx_frame_len[port*FRAME_LEN_W+:FRAME_LEN_W])
+        );
+
+        cvy_csr_port #(
+            .FRAME_LEN_W(FRAME_LEN_W)
+        ) u_tx (
+            .clk(clk),
+            .rst_n(rst_n),
+            .beat(eth_tx_beat[ETH]),
+            .last(eth_tx_last[ETH]),
+            .error(eth_tx_user[ETH]),
+            .keep(eth_tx_keep[ETH*KEEP_W+:KEEP_W]),
+            .dlc({DLC_W{1'b0}}),
+            .fdf(1'b0),
+            .frame_valid(tx_frame_valid[port]),
+            .frame_len(tx_frame_len[port*FRAME_LEN_W+:FRAME_LEN_W])
+        );
+      end
+    end
+  endgenerate
+
+  cvy_csr_snap #(
+      .FRAME_LEN_W(FRAME_LEN_W)
+  ) u_snap (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_done(init_done),
+      .setup(setup),
+      .setup_write(apb_pwrite),
+      .setup_addr(apb_paddr),
+      .wr_en(wr_en),
+      .write_q(write_q),
+      .addr(addr_q),
+      .wdata(wdata_q),
+      .rd_hit(snap_hit),
+      .rd_data(snap_data),
+      .refused(snap_refused),
+      .time_step(time_step),
+      .sta_ev_valid(sta_ev_valid),
+      .sta_ev_accept(sta_ev_accept),
+      .sta_ev_reason(sta_ev_reason),
+      .ing_drop_valid(ing_drop_valid),
+      .ing_drop_reason(ing_drop_reason),
+      .egr_drop_valid(egr_drop_valid),
+      .rx_frame_valid(rx_frame_valid),
+      .rx_frame_len(rx_frame_len),
+      .tx_frame_valid(tx_frame_valid),
+      .tx_frame_len(tx_frame_len),
+      .csr_cnt_snap(csr_cnt_snap),
+      .csr_cnt_rd_valid(csr_cnt_rd_valid),
+      .csr_cnt_rd_index(csr_cnt_rd_index),
+      .sta_cnt_swap(sta_cnt_swap),
+      .sta_cnt_rd_done(sta_cnt_rd_done),
+      .sta_cnt_rd_accept(sta_cnt_rd_accept),
+      .sta_cnt_rd_drop(sta_cnt_rd_drop)
   );
 
   cvy_csr_log u_log (

@@ -125,3 +125,21 @@ localparam PORT_SPEED_RESET = 4'd10;
 localparam TPL_TTL_RESET = 8'd64;
 localparam DELAY_MIN_NS = 32'd500;
 localparam DELAY_MAX_NS = 32'd20000;
+
+// banked counters
+localparam REG_CNT_SNAP = 16'h0900;
+localparam REG_CNT_STATUS = 16'h0904;
+localparam REG_ROUTE_CNT_CMD = 16'h0908;
+localparam REG_ROUTE_ACCEPT = 16'h090C;
+localparam REG_ROUTE_DROP = 16'h0910;
+localparam REG_SNAP_DROP_BASE = 16'h0A00;
+localparam REG_SNAP_ACCEPT = 16'h0A40;
+localparam REG_SNAP_STEP = 16'h0A44;
+localparam REG_SNAP_TXDROP_BASE = 16'h0A80;
+localparam REG_SNAP_RX_FRAMES_BASE = 16'h0B00;
+localparam REG_SNAP_RX_BYTES_BASE = 16'h0B80;
+localparam REG_SNAP_TX_FRAMES_BASE = 16'h0C00;
+localparam REG_SNAP_TX_BYTES_BASE = 16'h0C80;
+localparam CNT_STATUS_SNAP_BUSY_BIT = 0;
+localparam CNT_STATUS_ROUTE_BUSY_BIT = 1;
+localparam COUNTER_W = 32;

@@ -36,6 +36,13 @@ module cvy_sta (
     csr_st_fresh,
     csr_st_rate_time,
     sta_st_done,
+    csr_cnt_snap,
+    csr_cnt_rd_valid,
+    csr_cnt_rd_index,
+    sta_cnt_swap,
+    sta_cnt_rd_done,
+    sta_cnt_rd_accept,
+    sta_cnt_rd_drop,
     sta_st_rd_fresh,
     sta_st_rd_rate_time,
     sta_st_rd_gen,
@@ -91,6 +98,7 @@ module cvy_sta (
   localparam PTR_W = ROQ_IDX_W + 1;
   localparam LOW_W = 32;
   localparam FLOOR_W = WINDOW_W + 2;
+  localparam COUNT_W = 32;
 
   input wire clk;
   input wire rst_n;
@@ -129,6 +137,13 @@ module cvy_sta (
   input wire [FRESH_W-1:0] csr_st_fresh;
   input wire [RATE_TIME_W-1:0] csr_st_rate_time;
   output wire sta_st_done;
+  input wire csr_cnt_snap;
+  input wire csr_cnt_rd_valid;
+  input wire [STATE_IDX_W-1:0] csr_cnt_rd_index;
+  output wire sta_cnt_swap;
+  output wire sta_cnt_rd_done;
+  output wire [COUNT_W-1:0] sta_cnt_rd_accept;
+  output wire [COUNT_W-1:0] sta_cnt_rd_drop;
   output wire [FRESH_W-1:0] sta_st_rd_fresh;
   output wire [RATE_TIME_W-1:0] sta_st_rd_rate_time;
   output wire [GEN_W-1:0] sta_st_rd_gen;
@@ -227,6 +242,14 @@ module cvy_sta (
   wire op_live_s6;
   wire stand_s7;
   wire fresh_ok_s7;
+  wire state_init_done;
+
+  // route counters
+  wire count_valid_s8;
+  wire count_accept_s8;
+  wire count_read_s8;
+  wire [STATE_IDX_W-1:0] count_index_s8;
+  wire count_init_done;
 
   // MAC requests, reference reads, replays and outcomes
   wire [NUM_CHAN-1:0] front_valid;
@@ -427,6 +450,8 @@ module cvy_sta (
       .csr_st_index(csr_st_index),
       .csr_st_fresh(csr_st_fresh),
       .csr_st_rate_time(csr_st_rate_time),
+      .csr_cnt_rd_valid(csr_cnt_rd_valid),
+      .csr_cnt_rd_index(csr_cnt_rd_index),
       .op_valid_s5(op_valid_s5),
       .op_cmd_s5(op_cmd_s5),
       .op_code_s5(op_code_s5),
@@ -493,13 +518,20 @@ module cvy_sta (
       .sta_ev_accept(sta_ev_accept),
       .sta_ev_reason(sta_ev_reason),
       .sta_ev_source(sta_ev_source),
-      .sta_ev_state_idx(sta_ev_state_idx)
+      .sta_ev_state_idx(sta_ev_state_idx),
+      .count_valid_s8(count_valid_s8),
+      .count_accept_s8(count_accept_s8),
+      .count_read_s8(count_read_s8),
+      .count_index_s8(count_index_s8)
   );
+
+  // both sweeps take NUM_STATE cycles
+  assign sta_init_done = state_init_done && count_init_done;
 
   cvy_sta_state u_state (
       .clk(clk),
       .rst_n(rst_n),
-      .init_done(sta_init_done),
+      .init_done(state_init_done),
       .op_valid_s5(op_valid_s5),
       .op_cmd_s5(op_cmd_s5),
       .op_code_s5(op_code_s5),
@@ -526,6 +558,21 @@ module cvy_sta (
       .stand_s7(stand_s7),
       .fresh_ok_s7(fresh_ok_s7),
       .value_s7(value_s7)
+  );
+
+  cvy_sta_cnt u_cnt (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_done(count_init_done),
+      .csr_cnt_snap(csr_cnt_snap),
+      .count_valid_s8(count_valid_s8),
+      .count_accept_s8(count_accept_s8),
+      .count_read_s8(count_read_s8),
+      .count_index_s8(count_index_s8),
+      .sta_cnt_swap(sta_cnt_swap),
+      .sta_cnt_rd_done(sta_cnt_rd_done),
+      .sta_cnt_rd_accept(sta_cnt_rd_accept),
+      .sta_cnt_rd_drop(sta_cnt_rd_drop)
   );
 
   cvy_sta_macreq u_macreq (

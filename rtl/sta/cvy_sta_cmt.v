@@ -32,6 +32,8 @@ module cvy_sta_cmt (
     csr_st_index,
     csr_st_fresh,
     csr_st_rate_time,
+    csr_cnt_rd_valid,
+    csr_cnt_rd_index,
     op_valid_s5,
     op_cmd_s5,
     op_code_s5,
@@ -98,7 +100,11 @@ module cvy_sta_cmt (
     sta_ev_accept,
     sta_ev_reason,
     sta_ev_source,
-    sta_ev_state_idx
+    sta_ev_state_idx,
+    count_valid_s8,
+    count_accept_s8,
+    count_read_s8,
+    count_index_s8
 );
 
   `include "cvy_defs.vh"
@@ -153,6 +159,8 @@ module cvy_sta_cmt (
   input wire [STATE_IDX_W-1:0] csr_st_index;
   input wire [FRESH_W-1:0] csr_st_fresh;
   input wire [RATE_TIME_W-1:0] csr_st_rate_time;
+  input wire csr_cnt_rd_valid;
+  input wire [STATE_IDX_W-1:0] csr_cnt_rd_index;
   output wire op_valid_s5;
   output wire op_cmd_s5;
   output wire [ST_OP_W-1:0] op_code_s5;
@@ -220,6 +228,10 @@ module cvy_sta_cmt (
   output reg [REASON_W-1:0] sta_ev_reason;
   output reg [PORT_W-1:0] sta_ev_source;
   output reg [STATE_IDX_W-1:0] sta_ev_state_idx;
+  output reg count_valid_s8;
+  output reg count_accept_s8;
+  output reg count_read_s8;
+  output reg [STATE_IDX_W-1:0] count_index_s8;
 
   integer chan;
   integer port;
@@ -227,7 +239,10 @@ module cvy_sta_cmt (
 
   // select
   wire st_take_s0;
+  wire count_take_s0;
   wire read_take_s0;
+  reg count_pending;
+  reg [STATE_IDX_W-1:0] count_index;
   wire [NUM_CHAN-1:0] read_pick_s0;
   wire [NUM_CHAN-1:0] rr_grant_s0;
   reg [CHAN_W-1:0] chan_s0;
@@ -246,6 +261,7 @@ module cvy_sta_cmt (
   reg [ROQ_IDX_W-1:0] entry_s1;
   reg [ROQ_IDX_W-1:0] end_idx_s1;
   reg st_valid_s1;
+  reg count_read_s1;
   reg read_valid_s1;
   reg [CHAN_W-1:0] read_chan_s1;
   reg [ST_OP_W-1:0] st_op_s1;
@@ -257,6 +273,7 @@ module cvy_sta_cmt (
   reg cmt_valid_s2;
   reg [CHAN_W-1:0] chan_s2;
   reg st_valid_s2;
+  reg count_read_s2;
   reg read_valid_s2;
   reg [CHAN_W-1:0] read_chan_s2;
   reg [ST_OP_W-1:0] st_op_s2;
@@ -291,6 +308,7 @@ module cvy_sta_cmt (
   reg [CHAN_W-1:0] chan_s3;
   reg [ROQ_IDX_W-1:0] entry_s3;
   reg [ROQ_IDX_W-1:0] end_idx_s3;
+  reg count_read_s3;
   reg read_valid_s3;
   reg [CHAN_W-1:0] read_chan_s3;
   reg requested_s3;
@@ -328,6 +346,7 @@ module cvy_sta_cmt (
   reg [CHAN_W-1:0] chan_s4;
   reg [ROQ_IDX_W-1:0] entry_s4;
   reg [ROQ_IDX_W-1:0] end_idx_s4;
+  reg count_read_s4;
   reg read_valid_s4;
   reg [CHAN_W-1:0] read_chan_s4;
   reg requested_s4;
@@ -363,6 +382,7 @@ module cvy_sta_cmt (
   reg [CHAN_W-1:0] chan_s5;
   reg [ROQ_IDX_W-1:0] entry_s5;
   reg [ROQ_IDX_W-1:0] end_idx_s5;
+  reg count_read_s5;
   reg read_valid_s5;
   reg [CHAN_W-1:0] read_chan_s5;
   reg requested_s5;
@@ -404,6 +424,9 @@ module cvy_sta_cmt (
   reg [CHAN_W-1:0] chan_s6;
   reg [ROQ_IDX_W-1:0] entry_s6;
   reg [ROQ_IDX_W-1:0] end_idx_s6;
+  reg count_read_s6;
+  reg hit_s6;
+  reg [STATE_IDX_W-1:0] count_index_s6;
   reg read_valid_s6;
   reg [CHAN_W-1:0] read_chan_s6;
   reg requested_s6;
@@ -432,6 +455,9 @@ module cvy_sta_cmt (
   reg [CHAN_W-1:0] chan_s7;
   reg [ROQ_IDX_W-1:0] entry_s7;
   reg [ROQ_IDX_W-1:0] end_idx_s7;
+  reg count_read_s7;
+  reg hit_s7;
+  reg [STATE_IDX_W-1:0] count_index_s7;
   reg read_valid_s7;
   reg [CHAN_W-1:0] read_chan_s7;
   reg requested_s7;
@@ -467,10 +493,27 @@ module cvy_sta_cmt (
     end
   end
 
-  // A reference read for the MAC requests takes a slot the same way, after
-  // a state command.
-  assign st_take_s0   = csr_st_valid && sta_st_ready;
-  assign read_take_s0 = (|read_req) && sta_st_ready && !st_take_s0;
+  // A route counter read and then a reference read for the MAC requests
+  // take a slot the same way, after a state command.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_pending <= 1'b0;
+    end else if (csr_cnt_rd_valid) begin
+      count_pending <= 1'b1;
+    end else if (count_take_s0) begin
+      count_pending <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (csr_cnt_rd_valid) begin
+      count_index <= csr_cnt_rd_index;
+    end
+  end
+
+  assign st_take_s0 = csr_st_valid && sta_st_ready;
+  assign count_take_s0 = count_pending && sta_st_ready && !st_take_s0;
+  assign read_take_s0 = (|read_req) && sta_st_ready && !st_take_s0 && !count_take_s0;
 
   cvy_sta_rr #(
       .N(NUM_CHAN)
@@ -478,7 +521,7 @@ module cvy_sta_cmt (
       .clk(clk),
       .rst_n(rst_n),
       .req(head_ready),
-      .advance(!st_take_s0 && !read_take_s0),
+      .advance(!st_take_s0 && !count_take_s0 && !read_take_s0),
       .grant(rr_grant_s0)
   );
 
@@ -492,7 +535,7 @@ module cvy_sta_cmt (
       .grant(read_pick_s0)
   );
 
-  assign cmt_grant  = (st_take_s0 || read_take_s0) ? {NUM_CHAN{1'b0}} : rr_grant_s0;
+  assign cmt_grant = (st_take_s0 || count_take_s0 || read_take_s0) ? {NUM_CHAN{1'b0}} : rr_grant_s0;
   assign read_grant = read_take_s0 ? read_pick_s0 : {NUM_CHAN{1'b0}};
 
   always @(*) begin
@@ -523,10 +566,12 @@ module cvy_sta_cmt (
     if (!rst_n) begin
       cmt_valid_s1  <= 1'b0;
       st_valid_s1   <= 1'b0;
+      count_read_s1 <= 1'b0;
       read_valid_s1 <= 1'b0;
     end else begin
       cmt_valid_s1  <= (|cmt_grant) && !(replay_s7 && (chan_s0 == kill_chan));
       st_valid_s1   <= st_take_s0;
+      count_read_s1 <= count_take_s0;
       read_valid_s1 <= read_take_s0;
     end
   end
@@ -537,7 +582,7 @@ module cvy_sta_cmt (
     end_idx_s1 <= end_idx_s0;
     read_chan_s1 <= read_chan_s0;
     st_op_s1 <= st_take_s0 ? csr_st_op : ST_OP_READ;
-    st_index_s1 <= st_take_s0 ? csr_st_index : read_index_s0;
+    st_index_s1 <= st_take_s0 ? csr_st_index : (count_take_s0 ? count_index : read_index_s0);
     st_fresh_s1 <= csr_st_fresh;
     st_time_s1 <= csr_st_rate_time;
   end
@@ -611,10 +656,12 @@ module cvy_sta_cmt (
     if (!rst_n) begin
       cmt_valid_s2  <= 1'b0;
       st_valid_s2   <= 1'b0;
+      count_read_s2 <= 1'b0;
       read_valid_s2 <= 1'b0;
     end else begin
       cmt_valid_s2  <= cmt_valid_s1 && !(replay_s7 && (chan_s1 == kill_chan));
       st_valid_s2   <= st_valid_s1;
+      count_read_s2 <= count_read_s1;
       read_valid_s2 <= read_valid_s1;
     end
   end
@@ -699,10 +746,12 @@ module cvy_sta_cmt (
     if (!rst_n) begin
       cmt_valid_s3  <= 1'b0;
       st_valid_s3   <= 1'b0;
+      count_read_s3 <= 1'b0;
       read_valid_s3 <= 1'b0;
     end else begin
       cmt_valid_s3  <= cmt_valid_s2 && !(replay_s7 && (chan_s2 == kill_chan));
       st_valid_s3   <= st_valid_s2;
+      count_read_s3 <= count_read_s2;
       read_valid_s3 <= read_valid_s2;
     end
   end
@@ -795,10 +844,12 @@ module cvy_sta_cmt (
     if (!rst_n) begin
       cmt_valid_s4  <= 1'b0;
       st_valid_s4   <= 1'b0;
+      count_read_s4 <= 1'b0;
       read_valid_s4 <= 1'b0;
     end else begin
       cmt_valid_s4  <= cmt_valid_s3 && !(replay_s7 && (chan_s3 == kill_chan));
       st_valid_s4   <= st_valid_s3;
+      count_read_s4 <= count_read_s3;
       read_valid_s4 <= read_valid_s3;
     end
   end
@@ -842,10 +893,12 @@ module cvy_sta_cmt (
     if (!rst_n) begin
       cmt_valid_s5  <= 1'b0;
       st_valid_s5   <= 1'b0;
+      count_read_s5 <= 1'b0;
       read_valid_s5 <= 1'b0;
     end else begin
       cmt_valid_s5  <= cmt_valid_s4 && !(replay_s7 && (chan_s4 == kill_chan));
       st_valid_s5   <= st_valid_s4;
+      count_read_s5 <= count_read_s4;
       read_valid_s5 <= read_valid_s4;
     end
   end
@@ -893,8 +946,8 @@ module cvy_sta_cmt (
   assign sec_clean_s5 = !secured_s5 || (requested_s5 && mac_reason_ok_s5);
   assign clean_s5 = (early_reason_s5 == RSN_NONE) && !dest_empty_s5 && sec_clean_s5;
 
-  assign op_valid_s5 = (cmt_valid_s5 && hit_s5) || st_valid_s5 || read_valid_s5;
-  assign op_cmd_s5 = st_valid_s5 || read_valid_s5;
+  assign op_valid_s5 = (cmt_valid_s5 && hit_s5) || st_valid_s5 || count_read_s5 || read_valid_s5;
+  assign op_cmd_s5 = st_valid_s5 || count_read_s5 || read_valid_s5;
   assign op_code_s5 = st_op_s5;
   assign op_index_s5 = op_cmd_s5 ? st_index_s5 : state_idx_s5;
   assign op_gen_s5 = gen_s5;
@@ -915,10 +968,12 @@ module cvy_sta_cmt (
     if (!rst_n) begin
       cmt_valid_s6  <= 1'b0;
       st_valid_s6   <= 1'b0;
+      count_read_s6 <= 1'b0;
       read_valid_s6 <= 1'b0;
     end else begin
       cmt_valid_s6  <= cmt_valid_s5 && !(replay_s7 && (chan_s5 == kill_chan));
       st_valid_s6   <= st_valid_s5;
+      count_read_s6 <= count_read_s5;
       read_valid_s6 <= read_valid_s5;
     end
   end
@@ -938,6 +993,8 @@ module cvy_sta_cmt (
   assign op_live_s6 = cmt_valid_s6 && !(replay_s7 && (chan_s6 == kill_chan));
 
   always @(posedge clk) begin
+    hit_s6 <= hit_s5;
+    count_index_s6 <= op_index_s5;
     early_reason_s6 <= early_reason_s5;
     dest_empty_s6 <= dest_empty_s5;
     secured_s6 <= secured_s5;
@@ -959,10 +1016,12 @@ module cvy_sta_cmt (
     if (!rst_n) begin
       cmt_valid_s7  <= 1'b0;
       st_valid_s7   <= 1'b0;
+      count_read_s7 <= 1'b0;
       read_valid_s7 <= 1'b0;
     end else begin
       cmt_valid_s7  <= op_live_s6;
       st_valid_s7   <= st_valid_s6;
+      count_read_s7 <= count_read_s6;
       read_valid_s7 <= read_valid_s6;
     end
   end
@@ -979,6 +1038,8 @@ module cvy_sta_cmt (
   end
 
   always @(posedge clk) begin
+    hit_s7 <= hit_s6;
+    count_index_s7 <= count_index_s6;
     early_reason_s7 <= early_reason_s6;
     dest_empty_s7 <= dest_empty_s6;
     secured_s7 <= secured_s6;
@@ -1071,6 +1132,8 @@ module cvy_sta_cmt (
       sta_st_rd_fresh <= {FRESH_W{1'b0}};
       sta_st_rd_rate_time <= {RATE_TIME_W{1'b0}};
       sta_st_rd_gen <= {GEN_W{1'b0}};
+      count_valid_s8 <= 1'b0;
+      count_read_s8 <= 1'b0;
     end else begin
       sta_ev_valid <= retire_valid;
       sta_ev_accept <= accept_s7;
@@ -1090,7 +1153,15 @@ module cvy_sta_cmt (
       sta_st_rd_fresh <= value_s7[STATE_FRESH_LSB+:FRESH_W];
       sta_st_rd_rate_time <= value_s7[STATE_TIME_LSB+:RATE_TIME_W];
       sta_st_rd_gen <= value_s7[STATE_GEN_LSB+:GEN_W];
+      count_valid_s8 <= retire_valid && hit_s7;
+      count_read_s8 <= count_read_s7;
     end
+  end
+
+  // route counts: an outcome with a lookup hit, or a counter read
+  always @(posedge clk) begin
+    count_accept_s8 <= accept_s7;
+    count_index_s8  <= count_index_s7;
   end
 
 endmodule

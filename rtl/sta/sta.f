@@ -7,4 +7,5 @@ rtl/sta/cvy_sta_cmt.v
 rtl/sta/cvy_sta_pred.v
 rtl/sta/cvy_sta_macreq.v
 rtl/sta/cvy_sta_state.v
+rtl/sta/cvy_sta_cnt.v
 rtl/sta/cvy_sta.v

@@ -325,7 +325,15 @@ module cvy_top (
   wire sta_cnt_rd_done;
   wire [ROUTE_COUNT_W-1:0] sta_cnt_rd_accept;
   wire [ROUTE_COUNT_W-1:0] sta_cnt_rd_drop;
-  wire unused_route_counts;
+  wire csr_cnt_snap;
+  wire csr_cnt_rd_valid;
+  wire [STATE_IDX_W-1:0] csr_cnt_rd_index;
+
+  // port handshakes for the frame counters
+  wire [NUM_ETH-1:0] cnt_eth_rx_beat;
+  wire [NUM_ETH-1:0] cnt_eth_tx_beat;
+  wire [NUM_CAN-1:0] cnt_can_rx_beat;
+  wire [NUM_CAN-1:0] cnt_can_tx_beat;
 
   // message authentication
   wire sta_mac_req_valid;
@@ -408,7 +416,10 @@ module cvy_top (
 
   // The register unit has no route counter registers yet, so no snapshot or
   // route read is requested and the answers are not used.
-  assign unused_route_counts = ^{sta_cnt_swap, sta_cnt_rd_done, sta_cnt_rd_accept, sta_cnt_rd_drop};
+  assign cnt_eth_rx_beat = eth_rx_tvalid & eth_rx_tready;
+  assign cnt_eth_tx_beat = eth_tx_tvalid & eth_tx_tready;
+  assign cnt_can_rx_beat = can_rx_valid & can_rx_ready;
+  assign cnt_can_tx_beat = can_tx_valid & can_tx_ready;
 
   // per-port stream gathering
   assign eth_rx_tdata = {eth3_rx_tdata, eth2_rx_tdata, eth1_rx_tdata, eth0_rx_tdata};
@@ -664,9 +675,9 @@ module cvy_top (
       .sta_ev_reason(sta_ev_reason),
       .sta_ev_source(sta_ev_source),
       .sta_ev_state_idx(sta_ev_state_idx),
-      .csr_cnt_snap(1'b0),
-      .csr_cnt_rd_valid(1'b0),
-      .csr_cnt_rd_index({STATE_IDX_W{1'b0}}),
+      .csr_cnt_snap(csr_cnt_snap),
+      .csr_cnt_rd_valid(csr_cnt_rd_valid),
+      .csr_cnt_rd_index(csr_cnt_rd_index),
       .sta_cnt_swap(sta_cnt_swap),
       .sta_cnt_rd_done(sta_cnt_rd_done),
       .sta_cnt_rd_accept(sta_cnt_rd_accept),
@@ -914,7 +925,30 @@ module cvy_top (
       .ing_drop_reason(ing_drop_reason),
       .ing_drop_source(ing_drop_source),
       .egr_drop_valid(egr_drop_valid),
-      .egr_sent_valid(egr_sent_valid)
+      .egr_sent_valid(egr_sent_valid),
+      .eth_rx_beat(cnt_eth_rx_beat),
+      .eth_rx_last(eth_rx_tlast),
+      .eth_rx_keep(eth_rx_tkeep),
+      .eth_tx_beat(cnt_eth_tx_beat),
+      .eth_tx_last(eth_tx_tlast),
+      .eth_tx_user(eth_tx_tuser),
+      .eth_tx_keep(eth_tx_tkeep),
+      .can_rx_beat(cnt_can_rx_beat),
+      .can_rx_last(can_rx_last),
+      .can_rx_dlc(can_rx_dlc),
+      .can_rx_fdf(can_rx_fdf),
+      .can_tx_beat(cnt_can_tx_beat),
+      .can_tx_last(can_tx_last),
+      .can_tx_error(can_tx_error),
+      .can_tx_dlc(can_tx_dlc),
+      .can_tx_fdf(can_tx_fdf),
+      .csr_cnt_snap(csr_cnt_snap),
+      .csr_cnt_rd_valid(csr_cnt_rd_valid),
+      .csr_cnt_rd_index(csr_cnt_rd_index),
+      .sta_cnt_swap(sta_cnt_swap),
+      .sta_cnt_rd_done(sta_cnt_rd_done),
+      .sta_cnt_rd_accept(sta_cnt_rd_accept),
+      .sta_cnt_rd_drop(sta_cnt_rd_drop)
   );
 
 endmodule

@@ -311,6 +311,8 @@ class CsrBench:
         dut.ing_drop_source.value = 0
         dut.egr_drop_valid.value = 0
         dut.egr_sent_valid.value = 0
+        for name in COUNTER_INPUTS:
+            getattr(dut, name).value = 0
         cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
         await ClockCycles(dut.clk, 4)
         dut.rst_n.value = 1
@@ -1570,3 +1572,285 @@ async def test_key_load(dut):
     await bench.wait_status_clear(KEY_BUSY | CMD_BUSY, limit=100)
     await bench.expect(IRQ_STATUS, KEY_DONE | CMD_DONE)
     key.finish()
+
+# banked counters
+
+CNT_SNAP = 0x0900
+CNT_STATUS = 0x0904
+ROUTE_CNT_CMD = 0x0908
+ROUTE_ACCEPT = 0x090C
+ROUTE_DROP = 0x0910
+SNAP_DROP = 0x0A00
+SNAP_ACCEPT = 0x0A40
+SNAP_STEP = 0x0A44
+SNAP_TXDROP = 0x0A80
+SNAP_RX_FRAMES = 0x0B00
+SNAP_RX_BYTES = 0x0B80
+SNAP_TX_FRAMES = 0x0C00
+SNAP_TX_BYTES = 0x0C80
+SNAP_BUSY, ROUTE_BUSY = 1, 2
+NUM_CAN = 16
+DLC_LENGTHS = (0, 1, 2, 3, 4, 5, 6, 7, 8, 12, 16, 20, 24, 32, 48, 64)
+COUNTER_INPUTS = (
+    "sta_cnt_swap", "sta_cnt_rd_done", "sta_cnt_rd_accept", "sta_cnt_rd_drop",
+    "eth_rx_beat", "eth_rx_last", "eth_rx_keep", "eth_tx_beat", "eth_tx_last", "eth_tx_user",
+    "eth_tx_keep", "can_rx_beat", "can_rx_last", "can_rx_dlc", "can_rx_fdf", "can_tx_beat",
+    "can_tx_last", "can_tx_error", "can_tx_dlc", "can_tx_fdf",
+)
+
+
+def snap_registers():
+    regs = {("drop", reason): SNAP_DROP + 4 * reason for reason in range(1, 14)}
+    regs["accept"] = SNAP_ACCEPT
+    regs["step"] = SNAP_STEP
+    for port in range(NUM_PORT):
+        regs["txdrop", port] = SNAP_TXDROP + 4 * port
+        regs["rx_frames", port] = SNAP_RX_FRAMES + 4 * port
+        regs["rx_bytes", port] = SNAP_RX_BYTES + 4 * port
+        regs["tx_frames", port] = SNAP_TX_FRAMES + 4 * port
+        regs["tx_bytes", port] = SNAP_TX_BYTES + 4 * port
+    return regs
+
+
+MAPPED.update(snap_registers().values())
+MAPPED.update((CNT_SNAP, CNT_STATUS, ROUTE_CNT_CMD, ROUTE_ACCEPT, ROUTE_DROP))
+
+
+def can_length(dlc, fdf):
+    return DLC_LENGTHS[dlc] if fdf else min(dlc, 8)
+
+
+class PortFrames:
+    """Frames of one direction on the 20 ports: Ethernet beats with tkeep,
+    CAN beats with the code held through the frame, and an error flag on
+    some last beats."""
+
+    def __init__(self, rate, errors):
+        self.rate = rate
+        self.errors = errors
+        self.left = [0] * NUM_PORT
+        self.bytes = [0] * NUM_PORT
+        self.head = [(0, 0)] * NUM_PORT
+
+    def step(self):
+        """One cycle: returns the beat vectors and the whole frames."""
+        beat = last = error = keep = dlc = fdf = 0
+        frames = []
+        for port in range(NUM_PORT):
+            if not self.left[port]:
+                if random.random() >= self.rate:
+                    continue
+                if port < NUM_CAN:
+                    code, flex = random.randrange(16), random.getrandbits(1)
+                    self.head[port] = (code, flex)
+                    self.bytes[port] = can_length(code, flex)
+                    self.left[port] = max(1, (self.bytes[port] + 7) // 8)
+                else:
+                    self.left[port] = random.randint(1, 12)
+                    self.bytes[port] = 0
+            beat |= 1 << port
+            self.left[port] -= 1
+            code, flex = self.head[port]
+            if port < NUM_CAN:
+                dlc |= code << (4 * port)
+                fdf |= flex << port
+            else:
+                count = 8 if self.left[port] else random.randint(1, 8)
+                keep |= ((1 << count) - 1) << (8 * (port - NUM_CAN))
+                self.bytes[port] += count
+            if not self.left[port]:
+                last |= 1 << port
+                bad = random.random() < self.errors
+                error |= bad << port
+                if not bad:
+                    frames.append((port, self.bytes[port]))
+        return beat, last, error, keep, dlc, fdf, frames
+
+
+class CounterBench(CsrBench):
+    """Event inputs and the order and state unit's side of snapshots and
+    route reads, with the banks as the specification defines them."""
+
+    def __init__(self, dut):
+        super().__init__(dut)
+        self.banks = [{}, {}]
+        self.live = 0
+        self.totals = {}
+        self.sums = {}
+        self.rx = PortFrames(0.02, 0.0)
+        self.tx = PortFrames(0.02, 0.1)
+        self.late = [[], []]
+        self.swap_at = None
+        self.route_at = None
+        self.route_values = None
+        self.events = True
+        self.swaps = 0
+        self.hold = False
+        self.cycle = 0
+
+    def count(self, name, amount):
+        if amount:
+            for table in (self.banks[self.live], self.totals):
+                table[name] = table.get(name, 0) + amount
+
+    def take(self, name, value):
+        want = self.banks[self.live ^ 1].pop(name, 0) & 0xFFFFFFFF
+        assert value == want, f"{name}: read {value}, expected {want}"
+        self.sums[name] = self.sums.get(name, 0) + value
+
+    async def run(self):
+        dut = self.dut
+        cycle = 0
+        while True:
+            await FallingEdge(dut.clk)
+            cycle += 1
+            self.cycle = cycle
+            if int(dut.csr_cnt_snap.value):
+                self.swap_at = cycle + random.randint(1, 6)
+            if int(dut.csr_cnt_rd_valid.value):
+                self.route_at = cycle + random.randint(2, 20)
+            if self.hold:
+                for name in ("swap_at", "route_at"):
+                    if getattr(self, name) is not None and getattr(self, name) <= cycle:
+                        setattr(self, name, cycle + 1)
+            swap = self.swap_at == cycle
+            dut.sta_cnt_swap.value = int(swap)
+            if swap:
+                self.swap_at = None
+                self.live ^= 1
+                self.swaps += 1
+            done = self.route_at == cycle
+            dut.sta_cnt_rd_done.value = int(done)
+            if done:
+                self.route_at = None
+                self.route_values = (random.getrandbits(32), random.getrandbits(32))
+                dut.sta_cnt_rd_accept.value = self.route_values[0]
+                dut.sta_cnt_rd_drop.value = self.route_values[1]
+
+            # port frames count two cycles after their last beat
+            for name, amount in self.late[0]:
+                self.count(name, amount)
+            self.late = self.late[1:] + [[]]
+            if not self.events:
+                for name in ("sta_ev_valid", "ing_drop_valid", "egr_drop_valid", "time_step",
+                             "eth_rx_beat", "eth_tx_beat", "can_rx_beat", "can_tx_beat"):
+                    getattr(dut, name).value = 0
+                continue
+
+            sta = random.random() < 0.5
+            accept = random.getrandbits(1)
+            sta_reason = random.randrange(16)
+            ing = random.random() < 0.2
+            ing_reason = random.randrange(16)
+            egr = random.getrandbits(NUM_PORT) if random.random() < 0.2 else 0
+            step = random.random() < 0.01
+            dut.sta_ev_valid.value = int(sta)
+            dut.sta_ev_accept.value = accept
+            dut.sta_ev_reason.value = sta_reason
+            dut.ing_drop_valid.value = int(ing)
+            dut.ing_drop_reason.value = ing_reason
+            dut.egr_drop_valid.value = egr
+            dut.time_step.value = int(step)
+            if sta and accept:
+                self.count("accept", 1)
+            elif sta and 1 <= sta_reason <= 13:
+                self.count(("drop", sta_reason), 1)
+            if ing and 1 <= ing_reason <= 13:
+                self.count(("drop", ing_reason), 1)
+            for egress in range(NUM_PORT):
+                if egr >> egress & 1:
+                    self.count(("txdrop", egress), 1)
+                    self.count(("drop", 13), 1)
+            self.count("step", int(step))
+
+            for kind, frames, prefix in (("rx", self.rx, "rx"), ("tx", self.tx, "tx")):
+                beat, last, error, keep, dlc, fdf, whole = frames.step()
+                getattr(dut, f"eth_{prefix}_beat").value = beat >> NUM_CAN
+                getattr(dut, f"eth_{prefix}_last").value = last >> NUM_CAN
+                getattr(dut, f"eth_{prefix}_keep").value = keep
+                getattr(dut, f"can_{prefix}_beat").value = beat & 0xFFFF
+                getattr(dut, f"can_{prefix}_last").value = last & 0xFFFF
+                getattr(dut, f"can_{prefix}_dlc").value = dlc
+                getattr(dut, f"can_{prefix}_fdf").value = fdf
+                if kind == "tx":
+                    dut.eth_tx_user.value = error >> NUM_CAN
+                    dut.can_tx_error.value = error & 0xFFFF
+                for port, length in whole:
+                    self.late[-1].append(((f"{kind}_frames", port), 1))
+                    self.late[-1].append(((f"{kind}_bytes", port), length))
+
+    async def wait_counters(self, limit=1000):
+        for _ in range(limit):
+            if not await self.read(CNT_STATUS) & (SNAP_BUSY | ROUTE_BUSY):
+                return
+        raise AssertionError("CNT_STATUS stuck busy")
+
+    async def snapshot(self, refusals=False):
+        # a second snapshot, a route read and a shadow read are refused
+        # until it is done
+        self.hold = refusals
+        await self.write(CNT_SNAP, 1)
+        written = self.cycle
+        if refusals:
+            assert await self.read(CNT_STATUS) & SNAP_BUSY
+            await self.write(CNT_SNAP, 1, error=True)
+            await self.write(ROUTE_CNT_CMD, 1, error=True)
+            assert await self.read(SNAP_ACCEPT, error=True) == 0
+            assert await self.read(SNAP_RX_BYTES + 4 * 17, error=True) == 0
+            self.hold = False
+        await self.wait_counters()
+        # the stand-in swaps within six cycles, a poll takes three
+        if not refusals:
+            assert self.cycle - written <= 200 + 3, f"snapshot busy for {self.cycle - written} cycles"
+
+
+    async def read_all(self, names=None):
+        regs = snap_registers()
+        for name in names or regs:
+            self.take(name, await self.read(regs[name]))
+
+
+@cocotb.test()
+async def test_snapshot_counters(dut):
+    """Global counters in two banks: events under random load, snapshots,
+    read-and-clear, refusals, and sums over snapshots equal to the totals."""
+    bench = CounterBench(dut)
+    for name in COUNTER_INPUTS:
+        getattr(dut, name).value = 0
+    await bench.start(init=False)
+
+    # commands before INIT_DONE are refused
+    await bench.write(CNT_SNAP, 1, error=True)
+    await bench.write(ROUTE_CNT_CMD, 5, error=True)
+    await bench.set_init(True)
+    cocotb.start_soon(bench.run())
+
+    names = list(snap_registers())
+    for round_index in range(12):
+        await ClockCycles(dut.clk, random.randint(50, 400))
+        await bench.snapshot(refusals=round_index % 3 == 0)
+        await bench.read_all(random.sample(names, 40))
+
+        # a route read returns what the order and state unit sent
+        index = random.randrange(4184)
+        bench.hold = True
+        await bench.write(ROUTE_CNT_CMD, index)
+        assert int(dut.csr_cnt_rd_index.value) == index
+        assert await bench.read(CNT_STATUS) & ROUTE_BUSY
+        await bench.write(CNT_SNAP, 1, error=True)
+        await bench.write(ROUTE_CNT_CMD, index, error=True)
+        bench.hold = False
+        await bench.wait_counters()
+        await bench.expect(ROUTE_ACCEPT, bench.route_values[0], "ROUTE_ACCEPT")
+        await bench.expect(ROUTE_DROP, bench.route_values[1], "ROUTE_DROP")
+
+    bench.events = False
+    await ClockCycles(dut.clk, 20)
+    for _ in range(2):
+        await bench.snapshot()
+        await bench.read_all()
+    assert not any(bench.banks[0].values()) and not any(bench.banks[1].values())
+    for name, total in bench.totals.items():
+        assert bench.sums.get(name, 0) == total & 0xFFFFFFFF, f"{name}: {bench.sums.get(name)} vs {total}"
+    assert bench.swaps == 14 and bench.totals[("drop", 13)] > 1000
+    assert sum(bench.totals.get(("rx_bytes", port), 0) for port in range(NUM_PORT)) > 0

@@ -308,6 +308,46 @@ class Command:
         self.rate_time = rate_time
 
 
+class RouteCounts:
+    """Route counters in two banks, as the interface specification defines
+    them: an outcome with a lookup hit counts in the live bank, a swap makes
+    the other bank live without clearing it, and a read returns and clears a
+    route's counts in the shadow bank."""
+
+    def __init__(self):
+        self.banks = [{}, {}]
+        self.live = 0
+        self.totals = {}
+        self.read_sums = {}
+        self.swaps = 0
+        self.reads = 0
+        self.nonzero_reads = 0
+        self.swap_wanted = False
+        self.swap_open = False
+        self.read_queue = deque()
+        self.read_open = None
+
+    def count(self, index, accept):
+        half = 0 if accept else 1
+        for table in (self.banks[self.live], self.totals):
+            pair = table.setdefault(index, [0, 0])
+            pair[half] = (pair[half] + 1) & 0xFFFFFFFF
+
+    def swap(self):
+        self.live ^= 1
+        self.swaps += 1
+
+    def take(self, index):
+        pair = self.banks[self.live ^ 1].pop(index, [0, 0])
+        total = self.read_sums.setdefault(index, [0, 0])
+        total[0] += pair[0]
+        total[1] += pair[1]
+        return tuple(pair)
+
+    def unread(self):
+        return {index for bank in self.banks for index, pair in bank.items() if any(pair)}
+
+
 class StaBench:
     def __init__(self, dut):
         self.dut = dut
@@ -357,6 +397,9 @@ class StaBench:
         self.sender_kinds = (0.6, 0.12, 0.05, 0.1)
         self.fresh_checked = 0
         self.pdu_len_fn = lambda: random.randrange(1 << LEN_W)
+        self.counts = RouteCounts()
+        self.snap_rate = 0.0
+        self.count_read_rate = 0.0
 
     def set_sec_profile(self, index, profile):
         self.sec_profiles[index] = profile
@@ -683,6 +726,8 @@ class StaBench:
         if st_done:
             self.check_state_done()
 
+        self.check_counts()
+
         if not ev_valid:
             if not st_done:
                 self.recent_slots.append(None)
@@ -759,6 +804,8 @@ class StaBench:
 
         # coverage of same-index operations close together in the pipeline
         hit = entry.hit != HIT_NONE
+        if hit:
+            self.counts.count(unpack(entry.action, ACTION_FIELDS)["state_idx"], expected.accept)
         state_idx = unpack(entry.action, ACTION_FIELDS)["state_idx"]
         if hit and self.last_ev == (self.cycle - 1, state_idx):
             self.same_state_back_to_back += 1
@@ -768,6 +815,77 @@ class StaBench:
                 if slot == ("init", state_idx):
                     self.init_then_commit[distance] += 1
         self.recent_slots.append(("commit", state_idx) if hit else None)
+
+    def check_counts(self):
+        """Swaps and counter reads. A swap pulse comes with the first commit
+        event that counts in the new bank, so it is taken before the event."""
+        dut = self.dut
+        counts = self.counts
+        if int(dut.sta_cnt_swap.value):
+            if not counts.swap_open:
+                self.error("bank swap without a snapshot request")
+            counts.swap_open = False
+            counts.swap()
+        if int(dut.sta_cnt_rd_done.value):
+            if counts.read_open is None:
+                self.error("route counter read done without a request")
+                return
+            index = counts.read_open
+            counts.read_open = None
+            seen = (int(dut.sta_cnt_rd_accept.value), int(dut.sta_cnt_rd_drop.value))
+            want = counts.take(index)
+            counts.reads += 1
+            counts.nonzero_reads += any(want)
+            if seen != want:
+                self.error(f"route counters of {index}: read {seen}, expected {want}")
+
+    def drive_counts(self):
+        """A snapshot and a counter read never overlap, as the register unit
+        ensures through its busy bits."""
+        dut = self.dut
+        counts = self.counts
+        dut.csr_cnt_snap.value = 0
+        dut.csr_cnt_rd_valid.value = 0
+        if counts.swap_open or counts.read_open is not None:
+            return
+        if counts.swap_wanted or random.random() < self.snap_rate:
+            counts.swap_wanted = False
+            counts.swap_open = True
+            dut.csr_cnt_snap.value = 1
+            return
+        if not counts.read_queue and random.random() < self.count_read_rate:
+            pool = self.state_pool if random.random() < self.hot_share else range(NUM_STATE)
+            counts.read_queue.append(random.choice(pool))
+        if counts.read_queue:
+            counts.read_open = counts.read_queue.popleft()
+            dut.csr_cnt_rd_valid.value = 1
+            dut.csr_cnt_rd_index.value = counts.read_open
+
+    async def collect_counts(self):
+        """Two snapshots, each followed by a read of every counted route,
+        bring every count out of both banks."""
+        counts = self.counts
+        self.snap_rate = 0.0
+        self.count_read_rate = 0.0
+        for _ in range(2):
+            while counts.swap_open or counts.read_open is not None or counts.read_queue:
+                await RisingEdge(self.dut.clk)
+            counts.swap_wanted = True
+            await RisingEdge(self.dut.clk)
+            # index 0 too, where an outcome without a hit would wrongly count
+            spare = {0, 1, NUM_STATE - 1}
+            counts.read_queue.extend(sorted(counts.unread() | set(counts.totals) | spare))
+            for _ in range(40 * len(counts.read_queue) + 100):
+                await RisingEdge(self.dut.clk)
+                if not counts.read_queue and counts.read_open is None and not counts.swap_open:
+                    break
+        await ClockCycles(self.dut.clk, 4)
+        if counts.unread():
+            self.error(f"counts left in the banks of routes {sorted(counts.unread())[:8]}")
+        for index, total in counts.totals.items():
+            got = counts.read_sums.get(index, [0, 0])
+            if got != total:
+                self.error(f"route {index}: reads sum to {got}, commits counted {total}")
 
     def check_state_done(self):
         dut = self.dut
@@ -806,6 +924,7 @@ class StaBench:
             self.drive_ingress(room)
             self.drive_lookup()
             self.drive_state()
+            self.drive_counts()
             self.mac.step()
 
     def set_traffic(self, chans, **rates):
@@ -821,6 +940,8 @@ class StaBench:
             and not self.mac.open
             and not self.st_issued
             and self.st_current is None
+            and self.counts.read_open is None
+            and not self.counts.swap_open
         )
 
     async def drain(self, limit=20000):
@@ -915,6 +1036,9 @@ async def start(dut, seed_offset=0):
         "mac_cand_tag",
         "mac_cand_fresh",
         "mac_cand_use",
+        "csr_cnt_snap",
+        "csr_cnt_rd_valid",
+        "csr_cnt_rd_index",
     ):
         getattr(dut, name).value = 0
     # inputs settle before the first edge, the RAM checkers run from time 0
@@ -1787,3 +1911,83 @@ async def test_mac_bad_first_of_twenty(dut):
         # round the failure costs
         assert span < 8 * latency, f"twenty PDUs took {span} cycles"
     finish(bench)
+
+
+# route counters
+
+
+@cocotb.test()
+async def test_route_counters(dut):
+    """Random traffic with snapshots and counter reads; every read equals the
+    shadow counts, and the reads add up to the outcomes of every route."""
+    bench = await start(dut, 20)
+    bench.state_pool = [3, 4, 5, NUM_STATE - 1]
+    bench.snap_rate = 0.01
+    bench.count_read_rate = 0.2
+    bench.st_rate = 0.02
+    phases = [(3000, 0.4, 0.5, 0.3), (3000, 0.9, 0.9, 0.1), (2000, 0.2, 0.3, 0.6)]
+    for cycles, key, pdu, end in phases:
+        bench.set_traffic(range(NUM_CHAN), key=key, pdu=pdu, end=end)
+        await ClockCycles(dut.clk, cycles)
+    await bench.drain()
+    await bench.collect_counts()
+    bench.report()
+    counts = bench.counts
+    dut._log.info(
+        "route counters: %d swaps, %d reads (%d non-zero), %d routes counted",
+        counts.swaps,
+        counts.reads,
+        counts.nonzero_reads,
+        len(counts.totals),
+    )
+    assert counts.swaps > 20 and counts.nonzero_reads > 50, "too few snapshots or reads"
+    assert sum(pair[1] for pair in counts.totals.values()) > 0, "no drop with a hit"
+
+
+@cocotb.test()
+async def test_snapshot_commit_burst(dut):
+    """Snapshots every few cycles while four queues commit one per cycle to
+    one route; no count is lost or taken twice across the swaps."""
+    bench = await start(dut, 21)
+    bench.state_pool = [11]
+    bench.hot_share = 1.0
+    bench.no_hit_share = 0.0
+    bench.lk_stall = 0.0
+    bench.sec_share = 0.0
+    bench.wrong_gen = 0.3
+    per_chan = 48
+    swaps = []
+    for rounds in range(3):
+        target = [ch.allocated + per_chan for ch in bench.chans]
+        bench.set_traffic(range(4), key=1.0, pdu=1.0, end=0.0, hold_end=True)
+        for chan in range(4):
+            bench.chans[chan].traffic.key_limit = target[chan]
+        for _ in range(500):
+            await RisingEdge(dut.clk)
+            filled = all(bench.chans[chan].allocated >= target[chan] for chan in range(4))
+            if filled and not bench.responses and all(not ch.to_lookup for ch in bench.chans):
+                break
+        await ClockCycles(dut.clk, 5)
+        bench.max_ev_run = 0
+        first = bench.counts.swaps
+        bench.snap_rate = 0.3
+        bench.count_read_rate = 0.5 if rounds else 0.0
+        bench.set_traffic(range(4), hold_end=False, force_end=True)
+        await ClockCycles(dut.clk, 1)
+        bench.set_traffic(range(4), end=0.0)
+        await ClockCycles(dut.clk, 4 * per_chan + 20)
+        bench.snap_rate = 0.0
+        bench.count_read_rate = 0.0
+        await ClockCycles(dut.clk, 20)
+        swaps.append(bench.counts.swaps - first)
+        if rounds == 0:
+            assert bench.max_ev_run >= 4 * per_chan, f"commit run {bench.max_ev_run}"
+        for chan in range(4):
+            bench.chans[chan].traffic.key_limit = None
+        bench.set_traffic(range(4), key=0.0)
+    await bench.drain()
+    await bench.collect_counts()
+    bench.report()
+    dut._log.info("swaps per burst %s, route totals %s", swaps, bench.counts.totals)
+    assert min(swaps) >= 10, f"too few swaps during a burst: {swaps}"
+    assert bench.same_state_back_to_back >= 4 * per_chan - 1, "commits were not back to back"

@@ -1,0 +1,396 @@
+module cvy_csr_bank (
+    clk,
+    rst_n,
+    init_done,
+    snap,
+    swap,
+    snap_busy,
+    inc_count,
+    inc_bytes,
+    rd_valid,
+    rd_word,
+    rd_half,
+    rd_data
+);
+
+  `include "cvy_defs.vh"
+  `include "cvy_regs.vh"
+
+  parameter NUM_WORD = 75;
+  parameter NUM_BYTE_WORD = 40;
+  parameter WORD_W = 7;
+  parameter INC_W = 5;
+  parameter FRAME_LEN_W = 16;
+  parameter PEND_W = 13;
+  parameter PEND_BYTES_W = 17;
+
+  localparam NUM_SLOT = 2 * NUM_WORD;
+  localparam SLOT_W = WORD_W + 1;
+  localparam [SLOT_W-1:0] LAST_SLOT = NUM_SLOT - 1;
+  localparam [WORD_W-1:0] LAST_WORD = NUM_WORD - 1;
+  localparam [SLOT_W-1:0] FIRST_BANK1 = NUM_WORD;
+  localparam DATA_W = 2 * COUNTER_W;
+  localparam [1:0] SNAP_IDLE = 2'd0;
+  localparam [1:0] SNAP_WAIT = 2'd1;
+  localparam [1:0] SNAP_SETTLE = 2'd2;
+  localparam [1:0] SNAP_DRAIN = 2'd3;
+
+  input wire clk;
+  input wire rst_n;
+  output reg init_done;
+  input wire snap;
+  input wire swap;
+  output wire snap_busy;
+  input wire [NUM_WORD*INC_W-1:0] inc_count;
+  input wire [NUM_BYTE_WORD*FRAME_LEN_W-1:0] inc_bytes;
+  input wire rd_valid;
+  input wire [WORD_W-1:0] rd_word;
+  input wire rd_half;
+  output wire [COUNTER_W-1:0] rd_data;
+
+  reg [WORD_W-1:0] sweep_index;
+  reg live_bank;
+  wire count_bank;
+  reg [1:0] snap_state;
+
+  // pending counts per word and bank
+  reg [PEND_W-1:0] pend_count[0:NUM_SLOT-1];
+  reg [PEND_BYTES_W-1:0] pend_bytes[0:NUM_SLOT-1];
+  reg [NUM_SLOT-1:0] pending_q;
+  reg [SLOT_W-1:0] scan_slot;
+  reg [NUM_SLOT-1:0] scan_onehot;
+  wire scan_pending;
+  wire scan_bank;
+  wire [SLOT_W-1:0] scan_offset;
+  wire unused_scan_bit;
+  wire scan_take;
+  reg shadow_pending_q;
+  wire [NUM_WORD-1:0] pending_bank0;
+  wire [NUM_WORD-1:0] pending_bank1;
+
+  reg [1:0] queue_valid;
+  reg queue_bank[0:1];
+  reg [WORD_W-1:0] queue_word[0:1];
+  reg [PEND_W-1:0] queue_count[0:1];
+  reg [PEND_BYTES_W-1:0] queue_bytes[0:1];
+  wire queue_old;
+  wire pop;
+  reg skid_valid;
+  reg skid_bank;
+  reg [WORD_W-1:0] skid_word;
+  reg [PEND_W-1:0] skid_count;
+  reg [PEND_BYTES_W-1:0] skid_bytes;
+
+  wire valid_s1;
+  wire bank_s1;
+  wire [WORD_W-1:0] word_s1;
+  wire [1:0] ram_rd_en;
+
+  reg valid_s2;
+  reg read_s2;
+  reg half_s2;
+  reg bank_s2;
+  reg [WORD_W-1:0] word_s2;
+  reg [PEND_W-1:0] count_s2;
+  reg [PEND_BYTES_W-1:0] bytes_s2;
+  reg forward_s3_s2;
+  reg forward_s4_s2;
+  wire [DATA_W-1:0] ram_rdata_s2[0:1];
+  wire [DATA_W-1:0] current_s2;
+  reg [DATA_W-1:0] next_s2;
+  wire [DATA_W-1:0] add_s2;
+  wire [DATA_W-1:0] sum_ram_s2;
+  wire [DATA_W-1:0] sum_s3_s2;
+  wire [DATA_W-1:0] sum_s4_s2;
+
+  function [DATA_W-1:0] add_halves;
+    input [DATA_W-1:0] value;
+    input [DATA_W-1:0] amount;
+    begin
+      add_halves = {
+        value[COUNTER_W+:COUNTER_W] + amount[COUNTER_W+:COUNTER_W],
+        value[0+:COUNTER_W] + amount[0+:COUNTER_W]
+      };
+    end
+  endfunction
+
+  reg valid_s3;
+  reg bank_s3;
+  reg [WORD_W-1:0] word_s3;
+  reg [DATA_W-1:0] value_s3;
+  reg [DATA_W-1:0] value_s4;
+
+  wire [1:0] ram_wr_en;
+  wire [WORD_W-1:0] ram_wr_addr;
+  wire [DATA_W-1:0] ram_wr_data;
+
+
+  // zero sweep after reset
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_index <= {WORD_W{1'b0}};
+      init_done   <= 1'b0;
+    end else if (!init_done) begin
+      sweep_index <= sweep_index + 1'b1;
+      if (sweep_index == LAST_WORD) begin
+        init_done <= 1'b1;
+      end
+    end
+  end
+
+  // Events of the swap cycle already count in the new bank, because the
+  // swap pulse comes with the first outcome of the new bank.
+  assign count_bank = live_bank ^ swap;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_bank <= 1'b0;
+    end else begin
+      live_bank <= count_bank;
+    end
+  end
+
+  // snapshot: wait for the swap, then for the old bank to drain
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_state <= SNAP_IDLE;
+    end else begin
+      case (snap_state)
+        SNAP_IDLE: begin
+          if (snap) begin
+            snap_state <= SNAP_WAIT;
+          end
+        end
+        SNAP_WAIT: begin
+          if (swap) begin
+            snap_state <= SNAP_SETTLE;
+          end
+        end
+        SNAP_SETTLE: snap_state <= SNAP_DRAIN;
+        default: begin
+          if (!shadow_pending_q && !queue_old) begin
+            snap_state <= SNAP_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  assign snap_busy = (snap_state != SNAP_IDLE);
+
+  // Pending counts, taken by the scan one word per cycle into a two-entry
+  // queue. Neither the take nor the pop depends on the register read of the
+  // setup phase: a word popped in the cycle of a read waits one cycle in
+  // the skid register.
+  assign pop = queue_valid[0] && !skid_valid && init_done;
+  assign scan_take = scan_pending && !queue_valid[1];
+  assign scan_pending = |(pending_q & scan_onehot);
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < NUM_SLOT; slot = slot + 1) begin : g_slot
+      localparam WORD = slot % NUM_WORD;
+      localparam [0:0] BANK = (slot >= NUM_WORD) ? 1'b1 : 1'b0;
+      wire take;
+      wire [INC_W-1:0] add_count;
+      wire [FRAME_LEN_W-1:0] add_bytes;
+      wire [PEND_W-1:0] sum_count;
+      wire [PEND_BYTES_W-1:0] sum_bytes;
+      wire added;
+
+      assign take = scan_take && scan_onehot[slot];
+      assign add_count = (count_bank == BANK) ? inc_count[WORD*INC_W+:INC_W] : {INC_W{1'b0}};
+
+      if (WORD < NUM_BYTE_WORD) begin : g_bytes
+        assign add_bytes = (count_bank == BANK) ? inc_bytes[WORD*FRAME_LEN_W+:FRAME_LEN_W] :
+            {FRAME_LEN_W{1'b0}};
+      end else begin : g_no_bytes
+        assign add_bytes = {FRAME_LEN_W{1'b0}};
+      end
+
+      // the take only selects between sums formed beforehand
+      assign sum_count = pend_count[slot] + {{(PEND_W - INC_W) {1'b0}}, add_count};
+      assign sum_bytes = pend_bytes[slot] + {{(PEND_BYTES_W - FRAME_LEN_W) {1'b0}}, add_bytes};
+      assign added = (add_count != {INC_W{1'b0}}) || (add_bytes != {FRAME_LEN_W{1'b0}});
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          pend_count[slot] <= {PEND_W{1'b0}};
+          pend_bytes[slot] <= {PEND_BYTES_W{1'b0}};
+          pending_q[slot]  <= 1'b0;
+        end else if (take) begin
+          pend_count[slot] <= {{(PEND_W - INC_W) {1'b0}}, add_count};
+          pend_bytes[slot] <= {{(PEND_BYTES_W - FRAME_LEN_W) {1'b0}}, add_bytes};
+          pending_q[slot]  <= added;
+        end else begin
+          pend_count[slot] <= sum_count;
+          pend_bytes[slot] <= sum_bytes;
+          pending_q[slot]  <= pending_q[slot] || added;
+        end
+      end
+    end
+  endgenerate
+
+  assign scan_bank = (scan_slot >= FIRST_BANK1);
+  assign scan_offset = scan_bank ? scan_slot - FIRST_BANK1 : scan_slot;
+  assign unused_scan_bit = scan_offset[SLOT_W-1];
+  assign pending_bank0 = pending_q[NUM_WORD-1:0];
+  assign pending_bank1 = pending_q[NUM_SLOT-1:NUM_WORD];
+  assign queue_old = (queue_valid[0] && queue_bank[0] != live_bank) ||
+      (queue_valid[1] && queue_bank[1] != live_bank) || (skid_valid && skid_bank != live_bank);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_slot <= {SLOT_W{1'b0}};
+      scan_onehot <= {{(NUM_SLOT - 1) {1'b0}}, 1'b1};
+      shadow_pending_q <= 1'b0;
+    end else begin
+      if (!scan_pending || scan_take) begin
+        scan_slot   <= (scan_slot == LAST_SLOT) ? {SLOT_W{1'b0}} : scan_slot + 1'b1;
+        scan_onehot <= {scan_onehot[NUM_SLOT-2:0], scan_onehot[NUM_SLOT-1]};
+      end
+      shadow_pending_q <= live_bank ? (|pending_bank0) : (|pending_bank1);
+    end
+  end
+
+  // queue: the head feeds the pipeline, a take fills the first free entry
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_valid <= 2'b00;
+    end else begin
+      queue_valid[0] <= (queue_valid[0] && !pop) || queue_valid[1] || scan_take;
+      queue_valid[1] <= queue_valid[1] ? !pop : (queue_valid[0] && !pop && scan_take);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!queue_valid[0] || pop) begin
+      if (queue_valid[1]) begin
+        queue_bank[0]  <= queue_bank[1];
+        queue_word[0]  <= queue_word[1];
+        queue_count[0] <= queue_count[1];
+        queue_bytes[0] <= queue_bytes[1];
+      end else begin
+        queue_bank[0]  <= scan_bank;
+        queue_word[0]  <= scan_offset[WORD_W-1:0];
+        queue_count[0] <= pend_count[scan_slot];
+        queue_bytes[0] <= pend_bytes[scan_slot];
+      end
+    end
+    if (!queue_valid[1] || pop) begin
+      queue_bank[1]  <= scan_bank;
+      queue_word[1]  <= scan_offset[WORD_W-1:0];
+      queue_count[1] <= pend_count[scan_slot];
+      queue_bytes[1] <= pend_bytes[scan_slot];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_valid <= 1'b0;
+    end else begin
+      skid_valid <= (pop || skid_valid) && rd_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pop) begin
+      skid_bank  <= queue_bank[0];
+      skid_word  <= queue_word[0];
+      skid_count <= queue_count[0];
+      skid_bytes <= queue_bytes[0];
+    end
+  end
+
+  // Read stage. A register read comes in the setup phase of its transfer
+  // and goes first, so its count is ready in the access cycle.
+  assign valid_s1  = rd_valid || skid_valid || pop;
+  assign bank_s1   = rd_valid ? !live_bank : (skid_valid ? skid_bank : queue_bank[0]);
+  assign word_s1   = rd_valid ? rd_word : (skid_valid ? skid_word : queue_word[0]);
+  assign ram_rd_en = {valid_s1 && bank_s1, valid_s1 && !bank_s1};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s2 <= 1'b0;
+      read_s2 <= 1'b0;
+      forward_s3_s2 <= 1'b0;
+      forward_s4_s2 <= 1'b0;
+    end else begin
+      valid_s2 <= valid_s1;
+      read_s2 <= rd_valid;
+      forward_s3_s2 <= valid_s2 && (bank_s2 == bank_s1) && (word_s2 == word_s1);
+      forward_s4_s2 <= valid_s3 && (bank_s3 == bank_s1) && (word_s3 == word_s1);
+    end
+  end
+
+  always @(posedge clk) begin
+    half_s2  <= rd_half;
+    bank_s2  <= bank_s1;
+    word_s2  <= word_s1;
+    count_s2 <= skid_valid ? skid_count : queue_count[0];
+    bytes_s2 <= skid_valid ? skid_bytes : queue_bytes[0];
+  end
+
+  // Modify stage. The sums of all three sources are formed side by side
+  // and the forwarding selects among them, which keeps the select out of
+  // the adders' path. A read returns one half and clears it.
+  assign current_s2 = forward_s3_s2 ? value_s3 : (forward_s4_s2 ? value_s4 : ram_rdata_s2[bank_s2]);
+  assign rd_data = half_s2 ? current_s2[COUNTER_W+:COUNTER_W] : current_s2[0+:COUNTER_W];
+  assign add_s2 = {
+    {(COUNTER_W - PEND_BYTES_W) {1'b0}}, bytes_s2, {(COUNTER_W - PEND_W) {1'b0}}, count_s2
+  };
+  assign sum_ram_s2 = add_halves(ram_rdata_s2[bank_s2], add_s2);
+  assign sum_s3_s2 = add_halves(value_s3, add_s2);
+  assign sum_s4_s2 = add_halves(value_s4, add_s2);
+
+  always @(*) begin
+    next_s2 = forward_s3_s2 ? sum_s3_s2 : (forward_s4_s2 ? sum_s4_s2 : sum_ram_s2);
+    if (read_s2) begin
+      next_s2 = current_s2;
+      if (half_s2) begin
+        next_s2[COUNTER_W+:COUNTER_W] = {COUNTER_W{1'b0}};
+      end else begin
+        next_s2[0+:COUNTER_W] = {COUNTER_W{1'b0}};
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s3 <= 1'b0;
+    end else begin
+      valid_s3 <= valid_s2;
+    end
+  end
+
+  always @(posedge clk) begin
+    bank_s3  <= bank_s2;
+    word_s3  <= word_s2;
+    value_s3 <= next_s2;
+    value_s4 <= value_s3;
+  end
+
+  // write stage, shared with the sweep
+  assign ram_wr_en   = init_done ? {valid_s3 && bank_s3, valid_s3 && !bank_s3} : 2'b11;
+  assign ram_wr_addr = init_done ? word_s3 : sweep_index;
+  assign ram_wr_data = init_done ? value_s3 : {DATA_W{1'b0}};
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
+      cvy_ram_tp #(
+          .DEPTH(NUM_WORD),
+          .WIDTH(DATA_W)
+      ) u_count_ram (
+          .clk(clk),
+          .rd_en(ram_rd_en[bank]),
+          .rd_addr(word_s1),
+          .rd_data(ram_rdata_s2[bank]),
+          .wr_en(ram_wr_en[bank]),
+          .wr_addr(ram_wr_addr),
+          .wr_data(ram_wr_data)
+      );
+    end
+  endgenerate
+
+endmodule
