@@ -17,15 +17,20 @@ module cvy_rel (
 
   `include "cvy_defs.vh"
 
+  parameter GROUP_ENTRIES = 1024;
+  parameter RELEASE_DEPTH = 64;
+  parameter HOLD_DEPTH = 256;
+
   localparam NUM_DELAY_CLASS = 8;
   localparam DELAY_W = 32;
+  localparam NUM_GROUP = 4;
+  localparam GROUP_W = 2;
+  localparam FIFO_W = 6;
   localparam DUE_W = 18;
   localparam DUE_TAG_W = DUE_W + EPOCH_W;
-  localparam RELEASE_DEPTH = 256;
-  localparam HOLD_DEPTH = 256;
-  localparam COUNT_W = 9;
-  // room kept in every release fifo for moves already under way
-  localparam [COUNT_W-1:0] MOVE_LIMIT = RELEASE_DEPTH - 4;
+  localparam STEP_W = 3;
+  localparam RKEY_W = 11;
+  localparam HOLD_COUNT_W = $clog2(HOLD_DEPTH) + 1;
 
   input wire clk;
   input wire rst_n;
@@ -42,20 +47,6 @@ module cvy_rel (
   output reg [NUM_PORT-1:0] rel_enq_valid;
   output wire [NUM_PORT*ENQ_W-1:0] rel_enq_entry;
 
-  wire imm_valid;
-  wire [NUM_PORT-1:0] imm_dest;
-  wire [ENQ_W-1:0] imm_entry;
-  reg move_ready;
-  wire move_valid;
-  wire [NUM_PORT-1:0] move_dest;
-  wire [ENQ_W-1:0] move_entry;
-  wire [DUE_W-1:0] move_due;
-  wire [EPOCH_W-1:0] move_epoch;
-  wire [NUM_PORT-1:0] release_crowded;
-  wire [DUE_W-1:0] now_ns;
-
-  assign now_ns = time_ns[DUE_W-1:0];
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rel_init_done <= 1'b0;
@@ -64,75 +55,279 @@ module cvy_rel (
     end
   end
 
-  cvy_rel_cal u_cal (
-      .clk(clk),
-      .rst_n(rst_n),
-      .time_ns(time_ns),
-      .epoch(epoch),
-      .cfg_delay_ns(cfg_delay_ns),
-      .sta_out_valid(sta_out_valid),
-      .sta_out_dest(sta_out_dest),
-      .sta_out_entry(sta_out_entry),
-      .sta_out_delayed(sta_out_delayed),
-      .sta_out_delay_class(sta_out_delay_class),
-      .sta_out_stamp(sta_out_stamp),
-      .imm_valid(imm_valid),
-      .imm_dest(imm_dest),
-      .imm_entry(imm_entry),
-      .move_ready(move_ready),
-      .move_valid(move_valid),
-      .move_dest(move_dest),
-      .move_entry(move_entry),
-      .move_due(move_due),
-      .move_epoch(move_epoch)
-  );
+  // Time stage. Keys are formed against now_ns, and the step is the time
+  // that has passed since, so a key not above the step is due in this cycle.
+  // The step is taken from the four low bits and a compare of the others,
+  // because a full subtraction from the port does not fit the cycle. A jump
+  // gives a step of zero for a cycle.
+  localparam HIGH_W = DUE_W - 4;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      move_ready <= 1'b0;
+  reg [DUE_W-1:0] now_ns;
+  reg [HIGH_W-1:0] now_high_next;
+  reg [EPOCH_W-1:0] now_epoch;
+  wire [4:0] low_since;
+  wire same_high;
+  wire next_high;
+  reg [STEP_W-1:0] step_next;
+
+  assign low_since = {1'b0, time_ns[3:0]} - {1'b0, now_ns[3:0]};
+  assign same_high = (time_ns[DUE_W-1:4] == now_ns[DUE_W-1:4]);
+  assign next_high = (time_ns[DUE_W-1:4] == now_high_next);
+
+  always @(*) begin
+    if ((same_high && !low_since[4]) || (next_high && low_since[4])) begin
+      step_next = low_since[3] ? {STEP_W{1'b1}} : low_since[STEP_W-1:0];
+    end else if (next_high) begin
+      step_next = {STEP_W{1'b1}};
     end else begin
-      move_ready <= (release_crowded == {NUM_PORT{1'b0}});
+      step_next = {STEP_W{1'b0}};
     end
   end
 
-  // per egress: release fifo first, then immediate entries in order
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_ns <= {DUE_W{1'b0}};
+      now_high_next <= {HIGH_W{1'b0}};
+      now_epoch <= {EPOCH_W{1'b0}};
+    end else begin
+      now_ns <= time_ns[DUE_W-1:0];
+      now_high_next <= time_ns[DUE_W-1:4] + 1'b1;
+      now_epoch <= epoch;
+    end
+  end
+
+  // due times are compared modulo 2^18 ns, far beyond the longest delay
+  wire unused_high_bits;
+  wire [DELAY_W-1:0] delay_s0;
+  wire [PORT_W-1:0] source_s0;
+
+  assign delay_s0 = cfg_delay_ns[sta_out_delay_class*DELAY_W+:DELAY_W];
+  assign source_s0 = sta_out_entry[ENQ_SRC_LSB+:PORT_W];
+  assign unused_high_bits = ^{
+    time_ns[TIME_W-1:DUE_W], sta_out_stamp[TIME_W-1:DUE_W], delay_s0[DELAY_W-1:DUE_W]
+  };
+
+  // arrival, first stage
+  reg valid_s1;
+  reg delayed_s1;
+  reg source_ok_s1;
+  reg [NUM_PORT-1:0] dest_s1;
+  reg [ENQ_W-1:0] entry_s1;
+  reg [GROUP_W-1:0] group_s1;
+  reg [FIFO_W-1:0] fifo_s1;
+  reg [DUE_W-1:0] stamp_s1;
+  reg [EPOCH_W-1:0] stamp_epoch_s1;
+  reg [DUE_W-1:0] delay_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+      delayed_s1 <= 1'b0;
+      source_ok_s1 <= 1'b0;
+      dest_s1 <= {NUM_PORT{1'b0}};
+      entry_s1 <= {ENQ_W{1'b0}};
+      group_s1 <= {GROUP_W{1'b0}};
+      fifo_s1 <= {FIFO_W{1'b0}};
+      stamp_s1 <= {DUE_W{1'b0}};
+      stamp_epoch_s1 <= {EPOCH_W{1'b0}};
+      delay_s1 <= {DUE_W{1'b0}};
+    end else begin
+      valid_s1 <= sta_out_valid;
+      if (sta_out_valid) begin
+        delayed_s1 <= sta_out_delayed;
+        source_ok_s1 <= (source_s0 < NUM_PORT);
+        dest_s1 <= sta_out_dest;
+        entry_s1 <= sta_out_entry;
+        group_s1 <= source_s0[GROUP_W-1:0];
+        fifo_s1 <= {source_s0[PORT_W-1:GROUP_W], sta_out_delay_class};
+        stamp_s1 <= sta_out_stamp[STAMP_NS_LSB+:DUE_W];
+        stamp_epoch_s1 <= sta_out_stamp[STAMP_EPOCH_LSB+:EPOCH_W];
+        delay_s1 <= delay_s0[DUE_W-1:0];
+      end
+    end
+  end
+
+  // arrival, second stage: due time, then a free entry or release at once
+  reg valid_s2;
+  reg hold_s2;
+  reg [NUM_PORT-1:0] dest_s2;
+  reg [ENQ_W-1:0] entry_s2;
+  reg [GROUP_W-1:0] group_s2;
+  reg [FIFO_W-1:0] fifo_s2;
+  reg [DUE_TAG_W-1:0] tag_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s2 <= 1'b0;
+      hold_s2  <= 1'b0;
+      dest_s2  <= {NUM_PORT{1'b0}};
+      entry_s2 <= {ENQ_W{1'b0}};
+      group_s2 <= {GROUP_W{1'b0}};
+      fifo_s2  <= {FIFO_W{1'b0}};
+      tag_s2   <= {DUE_TAG_W{1'b0}};
+    end else begin
+      valid_s2 <= valid_s1;
+      hold_s2  <= valid_s1 && delayed_s1 && source_ok_s1 && (stamp_epoch_s1 == now_epoch);
+      if (valid_s1) begin
+        dest_s2  <= dest_s1;
+        entry_s2 <= entry_s1;
+        group_s2 <= group_s1;
+        fifo_s2  <= fifo_s1;
+        tag_s2   <= {stamp_epoch_s1, stamp_s1 + delay_s1};
+      end
+    end
+  end
+
+  // source groups
+  wire [NUM_GROUP-1:0] free_valid;
+  wire [NUM_GROUP-1:0] store;
+  wire [NUM_GROUP-1:0] move_valid;
+  wire [NUM_GROUP*DUE_TAG_W-1:0] move_tag;
+  wire [NUM_GROUP*NUM_PORT-1:0] move_dest;
+  wire [NUM_GROUP*ENQ_W-1:0] move_entry;
+  reg [NUM_GROUP-1:0] move_ready;
+  wire [NUM_GROUP*NUM_PORT-1:0] crowded;
+  wire store_s2;
+  wire imm_valid;
+
+  assign store_s2  = valid_s2 && hold_s2 && free_valid[group_s2];
+  assign imm_valid = valid_s2 && !store_s2;
+
+  genvar group;
+
+  generate
+    for (group = 0; group < NUM_GROUP; group = group + 1) begin : g_group
+      localparam [GROUP_W-1:0] GROUP_ID = group;
+
+      assign store[group] = store_s2 && (group_s2 == GROUP_ID);
+
+      cvy_rel_group #(
+          .NUM_ENTRY(GROUP_ENTRIES)
+      ) u_group (
+          .clk(clk),
+          .rst_n(rst_n),
+          .now_ns(now_ns),
+          .now_epoch(now_epoch),
+          .free_valid(free_valid[group]),
+          .arrival_fifo(fifo_s1),
+          .store(store[group]),
+          .store_fifo(fifo_s2),
+          .store_tag(tag_s2),
+          .store_dest(dest_s2),
+          .store_entry(entry_s2),
+          .move_ready(move_ready[group]),
+          .move_valid(move_valid[group]),
+          .move_tag(move_tag[group*DUE_TAG_W+:DUE_TAG_W]),
+          .move_dest(move_dest[group*NUM_PORT+:NUM_PORT]),
+          .move_entry(move_entry[group*ENQ_W+:ENQ_W])
+      );
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          move_ready[group] <= 1'b0;
+        end else begin
+          move_ready[group] <= (crowded[group*NUM_PORT+:NUM_PORT] == {NUM_PORT{1'b0}});
+        end
+      end
+    end
+  endgenerate
+
+  // per egress: the due release head with the smallest key, then waiting
+  // immediate outcomes, then a new one
   genvar port;
+  genvar queue;
+  genvar other;
 
   generate
     for (port = 0; port < NUM_PORT; port = port + 1) begin : g_port
-      wire release_head_valid;
-      wire [DUE_TAG_W+ENQ_W-1:0] release_head;
-      wire [COUNT_W-1:0] release_count;
-      wire [DUE_W-1:0] release_due;
-      wire [EPOCH_W-1:0] release_epoch;
-      wire [DUE_W-1:0] past_due;
+      wire [NUM_GROUP-1:0] head_valid;
+      wire [NUM_GROUP*RKEY_W-1:0] head_key;
+      wire [NUM_GROUP*ENQ_W-1:0] head_entry;
+      wire [NUM_GROUP-1:0] due;
+      wire [NUM_GROUP-1:0] win;
       wire release_now;
+      reg [ENQ_W-1:0] release_entry;
       wire hold_head_valid;
       wire [ENQ_W-1:0] hold_head;
-      wire [COUNT_W-1:0] hold_count;
+      wire [HOLD_COUNT_W-1:0] hold_count;
       wire hold_push;
       wire hold_pop;
       wire direct;
       reg [ENQ_W-1:0] enq_entry;
+      integer pick;
 
-      cvy_rel_fifo #(
-          .DEPTH(RELEASE_DEPTH),
-          .WIDTH(DUE_TAG_W + ENQ_W)
-      ) u_release (
-          .clk(clk),
-          .rst_n(rst_n),
-          .push(move_valid && move_dest[port]),
-          .push_data({move_epoch, move_due, move_entry}),
-          .pop(release_now),
-          .head_valid(release_head_valid),
-          .head_data(release_head),
-          .count(release_count)
-      );
+      // a copy of the step per egress, because the step reaches every key
+      reg [STEP_W-1:0] port_step;
 
-      assign {release_epoch, release_due} = release_head[ENQ_W+:DUE_TAG_W];
-      assign past_due = now_ns - release_due;
-      assign release_now = release_head_valid && ((release_epoch != epoch) || !past_due[DUE_W-1]);
-      assign release_crowded[port] = (release_count >= MOVE_LIMIT);
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          port_step <= {STEP_W{1'b0}};
+        end else begin
+          port_step <= step_next;
+        end
+      end
+
+      for (queue = 0; queue < NUM_GROUP; queue = queue + 1) begin : g_queue
+        wire [RKEY_W-1:0] key;
+        wire [NUM_GROUP-1:0] beaten;
+
+        cvy_rel_queue #(
+            .DEPTH(RELEASE_DEPTH),
+            .LIMIT(RELEASE_DEPTH - 8)
+        ) u_queue (
+            .clk(clk),
+            .rst_n(rst_n),
+            .now_ns(now_ns),
+            .now_epoch(now_epoch),
+            .push(move_valid[queue] && move_dest[queue*NUM_PORT+port]),
+            .push_tag(move_tag[queue*DUE_TAG_W+:DUE_TAG_W]),
+            .push_entry(move_entry[queue*ENQ_W+:ENQ_W]),
+            .pop(win[queue]),
+            .head_valid(head_valid[queue]),
+            .head_key(head_key[queue*RKEY_W+:RKEY_W]),
+            .head_entry(head_entry[queue*ENQ_W+:ENQ_W]),
+            .crowded(crowded[queue*NUM_PORT+port])
+        );
+
+        assign key = head_key[queue*RKEY_W+:RKEY_W];
+        assign due[queue] = head_valid[queue] && ($signed(
+            key
+        ) <= $signed(
+            {{(RKEY_W - STEP_W) {1'b0}}, port_step}
+        ));
+
+        // ties go to the lower group
+        for (other = 0; other < NUM_GROUP; other = other + 1) begin : g_other
+          if (other < queue) begin : g_lower
+            assign beaten[other] = due[other] && ($signed(
+                head_key[other*RKEY_W+:RKEY_W]
+            ) <= $signed(
+                key
+            ));
+          end else if (other > queue) begin : g_higher
+            assign beaten[other] = due[other] && ($signed(
+                head_key[other*RKEY_W+:RKEY_W]
+            ) < $signed(
+                key
+            ));
+          end else begin : g_self
+            assign beaten[other] = 1'b0;
+          end
+        end
+
+        assign win[queue] = due[queue] && (beaten == {NUM_GROUP{1'b0}});
+      end
+
+      assign release_now = (due != {NUM_GROUP{1'b0}});
+
+      always @(*) begin
+        release_entry = {ENQ_W{1'b0}};
+        for (pick = 0; pick < NUM_GROUP; pick = pick + 1) begin
+          if (win[pick]) begin
+            release_entry = head_entry[pick*ENQ_W+:ENQ_W];
+          end
+        end
+      end
 
       cvy_rel_fifo #(
           .DEPTH(HOLD_DEPTH),
@@ -141,16 +336,16 @@ module cvy_rel (
           .clk(clk),
           .rst_n(rst_n),
           .push(hold_push),
-          .push_data(imm_entry),
+          .push_data(entry_s2),
           .pop(hold_pop),
           .head_valid(hold_head_valid),
           .head_data(hold_head),
           .count(hold_count)
       );
 
-      assign hold_push = imm_valid && imm_dest[port] && (release_now || hold_count != {COUNT_W{1'b0}});
+      assign hold_push = imm_valid && dest_s2[port] && (release_now || hold_count != {HOLD_COUNT_W{1'b0}});
       assign hold_pop = hold_head_valid && !release_now;
-      assign direct = imm_valid && imm_dest[port] && !release_now && (hold_count == {COUNT_W{1'b0}});
+      assign direct = imm_valid && dest_s2[port] && !release_now && (hold_count == {HOLD_COUNT_W{1'b0}});
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -159,11 +354,11 @@ module cvy_rel (
         end else begin
           rel_enq_valid[port] <= release_now || hold_pop || direct;
           if (release_now) begin
-            enq_entry <= release_head[ENQ_W-1:0];
+            enq_entry <= release_entry;
           end else if (hold_pop) begin
             enq_entry <= hold_head;
           end else if (direct) begin
-            enq_entry <= imm_entry;
+            enq_entry <= entry_s2;
           end
         end
       end

@@ -2,31 +2,40 @@ module cvy_rel_chk (
     clk,
     rst_n,
     rel_init_done,
-    now_ns,
+    time_ns,
     epoch,
+    cfg_delay_ns,
     sta_out_valid,
     sta_out_dest,
+    sta_out_delayed,
+    sta_out_delay_class,
+    sta_out_stamp,
+    sta_out_epoch,
     move_valid,
-    move_dest,
-    move_due,
-    move_epoch
+    move_dest
 );
 
   `include "cvy_defs.vh"
 
   localparam DUE_W = 18;
+  localparam DELAY_W = 32;
+  localparam NUM_GROUP = 4;
+  localparam LEAD_NS = 150;
 
   input wire clk;
   input wire rst_n;
   input wire rel_init_done;
-  input wire [DUE_W-1:0] now_ns;
+  input wire [DUE_W-1:0] time_ns;
   input wire [EPOCH_W-1:0] epoch;
+  input wire [DELAY_CLASSES*DELAY_W-1:0] cfg_delay_ns;
   input wire sta_out_valid;
   input wire [NUM_PORT-1:0] sta_out_dest;
-  input wire move_valid;
-  input wire [NUM_PORT-1:0] move_dest;
-  input wire [DUE_W-1:0] move_due;
-  input wire [EPOCH_W-1:0] move_epoch;
+  input wire sta_out_delayed;
+  input wire [DELAY_CLASS_W-1:0] sta_out_delay_class;
+  input wire [DUE_W-1:0] sta_out_stamp;
+  input wire [EPOCH_W-1:0] sta_out_epoch;
+  input wire [NUM_GROUP-1:0] move_valid;
+  input wire [NUM_GROUP*NUM_PORT-1:0] move_dest;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -35,40 +44,25 @@ module cvy_rel_chk (
   assert property (rel_init_done |=> rel_init_done);
 
   a_outcome_has_dest :
-  assert property (sta_out_valid |-> sta_out_dest != {NUM_PORT{1'b0}})
+  assert property (sta_out_valid |-> sta_out_dest != '0)
   else $error("accepted outcome without a destination");
 
-  a_move_has_dest :
-  assert property (move_valid |-> move_dest != {NUM_PORT{1'b0}})
-  else $error("moved entry without a destination");
+  // the release order holds only for decisions that come with the lead
+  wire [DUE_W-1:0] due = sta_out_stamp[DUE_W-1:0] +
+      cfg_delay_ns[sta_out_delay_class*DELAY_W+:DUE_W];
+  wire [DUE_W-1:0] lead = due - time_ns;
+  wire held = sta_out_valid && sta_out_delayed && sta_out_epoch == epoch;
 
-  // moves that are not yet due reach each release fifo in due order, so a
-  // head never blocks an earlier entry behind it
-  wire [DUE_W-1:0] move_to_due = move_due - now_ns;
-  wire move_early = move_valid && move_epoch == epoch && !move_to_due[DUE_W-1];
+  a_lead :
+  assert property (held |-> !lead[DUE_W-1] && lead >= LEAD_NS)
+  else $error("delayed outcome arrives %0d ns before its due time", $signed(lead));
 
-  genvar port;
+  genvar group;
   generate
-    for (port = 0; port < NUM_PORT; port = port + 1) begin : g_port
-      logic last_valid;
-      logic [DUE_W-1:0] last_due;
-      logic [EPOCH_W-1:0] last_epoch;
-      wire [DUE_W-1:0] step = move_due - last_due;
-
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          last_valid <= 1'b0;
-        end else if (move_valid && move_dest[port]) begin
-          last_valid <= 1'b1;
-          last_due   <= move_due;
-          last_epoch <= move_epoch;
-        end
-      end
-
-      a_due_order :
-      assert property (move_early && move_dest[port] && last_valid && last_epoch == move_epoch
-          |-> !step[DUE_W-1])
-      else $error("egress %0d receives due %0d after due %0d", port, move_due, last_due);
+    for (group = 0; group < NUM_GROUP; group = group + 1) begin : g_group
+      a_move_has_dest :
+      assert property (move_valid[group] |-> move_dest[group*NUM_PORT+:NUM_PORT] != '0)
+      else $error("moved entry without a destination");
     end
   endgenerate
 
@@ -78,12 +72,15 @@ bind cvy_rel cvy_rel_chk u_cvy_rel_chk (
     .clk(clk),
     .rst_n(rst_n),
     .rel_init_done(rel_init_done),
-    .now_ns(time_ns[17:0]),
+    .time_ns(time_ns[17:0]),
     .epoch(epoch),
+    .cfg_delay_ns(cfg_delay_ns),
     .sta_out_valid(sta_out_valid),
     .sta_out_dest(sta_out_dest),
+    .sta_out_delayed(sta_out_delayed),
+    .sta_out_delay_class(sta_out_delay_class),
+    .sta_out_stamp(sta_out_stamp[17:0]),
+    .sta_out_epoch(sta_out_stamp[65:64]),
     .move_valid(move_valid),
-    .move_dest(move_dest),
-    .move_due(move_due),
-    .move_epoch(move_epoch)
+    .move_dest(move_dest)
 );

@@ -72,7 +72,11 @@ module cvy_rel_fifo (
       if (fetch) begin
         rd_ptr <= rd_ptr + 1'b1;
       end
-      count <= count + {{ADDR_W{1'b0}}, push} - {{ADDR_W{1'b0}}, pop};
+      if (push && !pop) begin
+        count <= count + 1'b1;
+      end else if (pop && !push) begin
+        count <= count - 1'b1;
+      end
       inflight <= fetch;
       slots <= slots_after_pop + {1'b0, inflight};
 

@@ -2,31 +2,26 @@ module cvy_rel_tree (
     clk,
     rst_n,
     leaf_key,
-    leaf_data,
     min_key,
-    min_index,
-    min_data
+    min_index
 );
 
-  parameter LEAVES = 160;
-  parameter KEY_W = 9;
-  parameter DATA_W = 8;
+  parameter LEAVES = 40;
+  parameter KEY_W = 10;
 
-  // two comparator levels between registers
-  localparam LEVELS = 8;
+  // two comparator levels between registers, and a register at the output
+  localparam LEVELS = $clog2(LEAVES);
   localparam SPAN = 1 << LEVELS;
   localparam INDEX_W = LEVELS;
-  localparam NODE_W = KEY_W + INDEX_W + DATA_W;
+  localparam NODE_W = KEY_W + INDEX_W;
 
   input wire clk;
   input wire rst_n;
   input wire [LEAVES*KEY_W-1:0] leaf_key;
-  input wire [LEAVES*DATA_W-1:0] leaf_data;
   output wire [KEY_W-1:0] min_key;
   output wire [INDEX_W-1:0] min_index;
-  output wire [DATA_W-1:0] min_data;
 
-  // level l holds SPAN >> l nodes of {key, index, data}
+  // level l holds SPAN >> l nodes of {key, index}
   wire [SPAN*NODE_W-1:0] level_in[0:LEVELS];
 
   genvar level;
@@ -36,11 +31,9 @@ module cvy_rel_tree (
     for (node = 0; node < SPAN; node = node + 1) begin : g_leaf
       localparam [INDEX_W-1:0] LEAF_INDEX = node;
       if (node < LEAVES) begin : g_used
-        assign level_in[0][node*NODE_W+:NODE_W] = {
-          leaf_key[node*KEY_W+:KEY_W], LEAF_INDEX, leaf_data[node*DATA_W+:DATA_W]
-        };
+        assign level_in[0][node*NODE_W+:NODE_W] = {leaf_key[node*KEY_W+:KEY_W], LEAF_INDEX};
       end else begin : g_pad
-        assign level_in[0][node*NODE_W+:NODE_W] = {{KEY_W{1'b1}}, LEAF_INDEX, {DATA_W{1'b0}}};
+        assign level_in[0][node*NODE_W+:NODE_W] = {{KEY_W{1'b1}}, LEAF_INDEX};
       end
     end
 
@@ -58,7 +51,7 @@ module cvy_rel_tree (
             (right[NODE_W-1-:KEY_W] < left[NODE_W-1-:KEY_W]) ? right : left;
       end
 
-      if (level % 2 == 1) begin : g_stage
+      if (level % 2 == 1 || level == LEVELS - 1) begin : g_stage
         reg [NODES*NODE_W-1:0] pick_q;
 
         always @(posedge clk or negedge rst_n) begin
@@ -81,7 +74,6 @@ module cvy_rel_tree (
   endgenerate
 
   assign min_key   = level_in[LEVELS][NODE_W-1-:KEY_W];
-  assign min_index = level_in[LEVELS][DATA_W+:INDEX_W];
-  assign min_data  = level_in[LEVELS][DATA_W-1:0];
+  assign min_index = level_in[LEVELS][INDEX_W-1:0];
 
 endmodule

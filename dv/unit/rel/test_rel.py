@@ -13,6 +13,13 @@ ENQ_SRC_LSB = 73
 STAMP_W = 66
 ID_W = 40
 IMMEDIATE_LATENCY = 3
+NUM_GROUP = 4
+# lead, decision bound and flush allowance
+LEAD_NS = 150
+DECISION_NS = 320
+FLUSH_BASE = 16
+# 48 ns, how early a new frame goes ahead of a flush
+URGENT_CYCLES = 29
 # the mover takes a head with a new due time at most once per tree pass
 RATE_GAP = int(os.environ.get("REL_RATE_GAP", "8"))
 
@@ -236,10 +243,11 @@ class Bench:
             edge += 1
         return None, False
 
-    def check(self, log):
+    def check(self, log, strict_flush=False):
         errors = []
         timed = defaultdict(list)
         flushed = []
+        flushed_items = []
         immediate = []
         for item in self.outcomes:
             held = item.delayed and item.stamp_epoch == self.epochs[item.edge + 1] and not item.immediate
@@ -266,6 +274,7 @@ class Bench:
                     errors.append(f"outcome {item.ident} at egress {port} released at {at}, due {edge}")
                 elif by_step:
                     flushed.append((at, edge))
+                    flushed_items.append((item, port, at, edge))
                 else:
                     timed[port].append((edge, at, item.ident))
         for key, got in self.seen.items():
@@ -295,7 +304,7 @@ class Bench:
                 ready = max(edge, ready + 1)
                 allowed = max(edge + same[edge], ready + 1)
                 released += 1
-                if in_flush(edge):
+                if in_flush(edge) and not strict_flush:
                     worst_flush = max(worst_flush, at - allowed)
                     continue
                 worst_raw = max(worst_raw, at - edge)
@@ -316,15 +325,50 @@ class Bench:
             log.info("releases at a time step %d: latest %d cycles after the step", len(flushed), max(at - edge for at, edge in flushed))
             if max(at - edge for at, edge in flushed) > len(flushed):
                 errors.append("flush slower than one entry per cycle")
+        if strict_flush:
+            newer = [item for item in self.outcomes if item.delayed and item.edge in self.epochs
+                     and any(step < item.edge for step in steps)]
+            errors.extend(flush_errors(flushed_items, newer, steps))
         if immediate:
             log.info("immediate releases %d: latency %d to %d cycles", len(immediate), min(immediate), max(immediate))
         return errors, released, worst_rule
 
 
-async def finish(bench, dut, cycles):
+def flush_errors(flushed_items, newer, steps):
+    """Frames released by a step reach their egresses within FLUSH_BASE
+    cycles of the step, plus one per other held frame of their source group
+    and per frame of the new epoch of that group decided meanwhile, and 48 ns
+    more once there is such a frame. An egress takes one enqueue per cycle."""
+    errors = []
+
+    def step_of(edge):
+        return max(step for step in steps if step <= edge)
+
+    held = defaultdict(set)
+    for item, _, _, edge in flushed_items:
+        held[(step_of(edge), item.source % NUM_GROUP)].add(item.ident)
+    busy = defaultdict(set)
+    for item, port, at, edge in flushed_items:
+        group = item.source % NUM_GROUP
+        others = len(held[(step_of(edge), group)]) - 1
+        passing = sum(1 for other in newer if other.source % NUM_GROUP == group and edge <= other.edge <= at)
+        if passing:
+            others += passing + URGENT_CYCLES
+        if at > edge + FLUSH_BASE + others:
+            errors.append(
+                f"held outcome {item.ident} (source {item.source}) at egress {port} released {at - edge} cycles "
+                f"after the step, allowed {FLUSH_BASE + others}"
+            )
+        if at in busy[port]:
+            errors.append(f"egress {port} takes two enqueues at {at}")
+        busy[port].add(at)
+    return errors
+
+
+async def finish(bench, dut, cycles, strict_flush=False):
     for _ in range(cycles):
         await bench.cycle()
-    errors, released, worst = bench.check(dut._log)
+    errors, released, worst = bench.check(dut._log, strict_flush)
     for text in errors[:20]:
         dut._log.error(text)
     assert not errors, f"{len(errors)} errors"
@@ -497,3 +541,193 @@ async def test_append_at_take(dut):
 
     released, worst = await finish(bench, dut, 100)
     assert released == 48
+
+
+async def run_until(bench, time_ns):
+    while bench.time_ns < time_ns:
+        await bench.cycle()
+
+
+@cocotb.test()
+async def test_late_decision(dut):
+    """A PDU decided 250 to 320 ns after its end, due before a frame of a longer class already decided, is not held behind it."""
+    random.seed(cocotb.RANDOM_SEED + 6)
+    delays = [500, 600, 500, 600, 1000, 2000, 500, 600]
+    await reset(dut, delays)
+    bench = Bench(dut, delays)
+
+    for round_index in range(24):
+        egress = random.randrange(NUM_PORT)
+        # frame and PDU sources in one source group, or in two
+        early_source = random.choice([0, 4, 16, 17, 18, 19])
+        late_source = random.choice([s for s in (16, 17, 18, 19, 0, 5) if s != early_source])
+        start = bench.time_ns
+        frames = random.randrange(1, 5)
+        for _ in range(frames):
+            await bench.cycle(bench.outcome(early_source, 1, 1 << egress, stamp=start))
+        offset = random.randrange(20, 90)
+        latency = random.randrange(250, DECISION_NS + 1)
+        await run_until(bench, start + offset + latency)
+        for _ in range(random.randrange(1, 4)):
+            await bench.cycle(bench.outcome(late_source, random.choice([0, 2, 6]), 1 << egress, stamp=start + offset))
+        for _ in range(random.randrange(200, 500)):
+            await bench.cycle()
+
+    released, worst = await finish(bench, dut, 600)
+    assert released >= 24 * 2
+
+
+def spread(count, ports):
+    dests = []
+    while len(dests) < count:
+        dests.extend(ports)
+    random.shuffle(dests)
+    return [1 << port for port in dests[:count]]
+
+
+async def burst(bench, dests, classes, stamp, start_ns):
+    """Four Ethernet ports end a tunnel frame of 32 PDUs together; the PDUs
+    are decided round robin, one per cycle, from start_ns on."""
+    frames = []
+    for index, source in enumerate((16, 17, 18, 19)):
+        frames.append(deque(bench.outcome(source, random.choice(classes), dest, stamp=stamp)
+                            for dest in dests[index * 32:(index + 1) * 32]))
+    await run_until(bench, start_ns)
+    while any(frames):
+        for frame in frames:
+            if frame:
+                await bench.cycle(frame.popleft())
+
+
+@cocotb.test()
+async def test_burst_due_together(dut):
+    """128 tunnel PDUs of four ports fall due in one cycle: on the 16 CAN buses, on all 20 egresses, and over several classes of the same delay."""
+    random.seed(cocotb.RANDOM_SEED + 7)
+    delays = [500, 500, 500, 500, 2000, 5000, 8000, 20000]
+    await reset(dut, delays)
+    bench = Bench(dut, delays)
+    variants = [
+        ("CAN buses, class 0", spread(128, range(16)), [0]),
+        ("all egresses, class 0", spread(128, range(NUM_PORT)), [0]),
+        ("CAN buses, classes 0 to 3", spread(128, range(16)), [0, 1, 2, 3]),
+        ("all egresses, classes 0 to 3", spread(128, range(NUM_PORT)), [0, 1, 2, 3]),
+    ]
+    for label, dests, classes in variants:
+        for late in (False, True):
+            stamp = bench.time_ns
+            # the last decision comes at the decision bound, or all come early
+            start = stamp + DECISION_NS - 128 * 5 // 3 if late else stamp + 5
+            await burst(bench, dests, classes, stamp, start)
+            for _ in range(500):
+                await bench.cycle()
+        dut._log.info("%s: sent", label)
+
+    released, worst = await finish(bench, dut, 200)
+    assert released == 8 * 128
+
+
+@cocotb.test()
+async def test_step_flush(dut):
+    """Frames held at a step leave at once, one per egress per cycle; frames of the new epoch due during a long flush keep their allowance."""
+    random.seed(cocotb.RANDOM_SEED + 8)
+    delays = [500, 600, 700, 800, 1000, 2000, 8000, 20000]
+    await reset(dut, delays)
+    bench = Bench(dut, delays)
+
+    # a few held frames per group, some in release fifos already, then a step
+    for _ in range(40):
+        await bench.cycle(bench.outcome(random.randrange(NUM_PORT), 7, random_dest()))
+    start = bench.time_ns
+    for _ in range(12):
+        await bench.cycle(bench.outcome(random.randrange(NUM_PORT), 0, random_dest(), stamp=start))
+    await run_until(bench, start + 420)
+    bench.step_time(-7000)
+    for _ in range(400):
+        await bench.cycle()
+
+    # a long flush in group 0 to egresses 0 to 9, and new frames of group 0
+    # to egresses 10 to 19 that fall due while it runs
+    for _ in range(600):
+        await bench.cycle(bench.outcome(random.choice([0, 4, 8, 12, 16]), random.choice([6, 7]),
+                                        1 << random.randrange(10)))
+    bench.step_time(9000)
+    await bench.cycle()
+    await bench.cycle()
+    # a frame every 25 cycles, at most one new due time per 6 cycles of the
+    # group's mover, as from one Ethernet port and its CAN buses
+    pending = deque()
+    for index in range(700):
+        if index % 25 == 0:
+            source = random.choice([0, 4, 16])
+            klass = random.randrange(4)
+            stamp = bench.time_ns
+            for _ in range(random.randrange(1, 5)):
+                pending.append(bench.outcome(source, klass, 1 << random.randrange(10, 20), stamp=stamp))
+        await bench.cycle(pending.popleft() if pending else None)
+
+    released, worst = await finish(bench, dut, 3000, strict_flush=True)
+    assert released >= 30
+
+
+class Channels:
+    """Frames of the four Ethernet ports (some of them tunnel frames) and the
+    CAN buses, each decided 0 to 320 ns after its end, committed one per
+    cycle round robin over the five ingress channels in arrival order."""
+
+    def __init__(self, bench, load):
+        self.bench = bench
+        self.load = load
+        self.waiting = [deque() for _ in range(5)]
+        self.turn = 0
+        self.late = 0
+
+    def tick(self):
+        bench = self.bench
+        now = bench.time_ns
+        for port in range(4):
+            if random.random() < self.load:
+                latency = random.randrange(0, DECISION_NS + 1)
+                pdus = random.randrange(1, 33) if random.random() < 0.2 else 1
+                ready = max([now + latency] + [o[0] for o in self.waiting[port]][-1:])
+                for _ in range(pdus):
+                    item = bench.outcome(16 + port, random.randrange(NUM_CLASS), random_dest(),
+                                         delayed=random.random() < 0.85, stamp=now)
+                    self.waiting[port].append((ready, item))
+        if random.random() < self.load / 4:
+            bus = random.randrange(16)
+            ready = max([now + random.randrange(0, DECISION_NS + 1)] + [o[0] for o in self.waiting[4]][-1:])
+            self.waiting[4].append((ready, bench.outcome(bus, random.randrange(NUM_CLASS), random_dest(),
+                                                         delayed=random.random() < 0.85, stamp=now)))
+        for step in range(5):
+            channel = (self.turn + step) % 5
+            if self.waiting[channel] and self.waiting[channel][0][0] <= now:
+                self.turn = channel + 1
+                _, item = self.waiting[channel].popleft()
+                # a decision held up behind a long tunnel frame would come
+                # after the lead, so it is sent as an immediate outcome
+                due = item.stamp + bench.delays[item.klass]
+                if item.delayed and due - now < LEAD_NS + 2:
+                    item.delayed = False
+                    self.late += 1
+                return item
+        return None
+
+
+@cocotb.test()
+async def test_random_reference(dut):
+    """Random frames and tunnel frames decided up to the decision bound, checked against due = end stamp + class delay."""
+    random.seed(cocotb.RANDOM_SEED + 9)
+    delays = [500] + [random.randrange(500, 6000) for _ in range(NUM_CLASS - 1)]
+    dut._log.info("delays %s", delays)
+    await reset(dut, delays)
+    bench = Bench(dut, delays)
+    channels = Channels(bench, 0.012)
+
+    for _ in range(20000):
+        await bench.cycle(channels.tick())
+    for _ in range(4000):
+        await bench.cycle(channels.tick() if any(channels.waiting) else None)
+
+    dut._log.info("decisions too late to hold, sent as immediate: %d", channels.late)
+    released, worst = await finish(bench, dut, 4000)
+    assert released > 2000

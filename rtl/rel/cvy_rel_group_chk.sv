@@ -1,0 +1,164 @@
+module cvy_rel_group_chk (
+    clk,
+    rst_n,
+    free_valid,
+    store,
+    store_fifo,
+    fresh,
+    recycled_count,
+    fifo_count,
+    fifo_head_addr,
+    fifo_head_tag,
+    issue_valid,
+    issue_fifo,
+    issue_pick,
+    pick_fifo,
+    pick_addr,
+    pick_tag,
+    chain,
+    issue_tag,
+    next_tag,
+    now_ns,
+    now_epoch,
+    move_valid,
+    move_tag
+);
+
+  `include "cvy_defs.vh"
+
+  parameter NUM_ENTRY = 1024;
+  parameter NUM_FIFO = 40;
+
+  localparam FIFO_W = $clog2(NUM_FIFO);
+  localparam ADDR_W = $clog2(NUM_ENTRY);
+  localparam COUNT_W = ADDR_W + 1;
+  localparam DUE_TAG_W = 18 + EPOCH_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire free_valid;
+  input wire store;
+  input wire [FIFO_W-1:0] store_fifo;
+  input wire [COUNT_W-1:0] fresh;
+  input wire [COUNT_W-1:0] recycled_count;
+  input wire [NUM_FIFO*COUNT_W-1:0] fifo_count;
+  input wire [NUM_FIFO*ADDR_W-1:0] fifo_head_addr;
+  input wire [NUM_FIFO*DUE_TAG_W-1:0] fifo_head_tag;
+  input wire issue_valid;
+  input wire [FIFO_W-1:0] issue_fifo;
+  input wire issue_pick;
+  input wire [FIFO_W-1:0] pick_fifo;
+  input wire [ADDR_W-1:0] pick_addr;
+  input wire [DUE_TAG_W-1:0] pick_tag;
+  input wire chain;
+  input wire [DUE_TAG_W-1:0] issue_tag;
+  input wire [DUE_TAG_W-1:0] next_tag;
+  input wire [17:0] now_ns;
+  input wire [EPOCH_W-1:0] now_epoch;
+  input wire move_valid;
+  input wire [DUE_TAG_W-1:0] move_tag;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // every entry is either free or counted in exactly one fifo
+  logic [COUNT_W+FIFO_W-1:0] listed;
+  wire [COUNT_W-1:0] in_use = fresh - recycled_count;
+
+  always_comb begin
+    listed = '0;
+    for (int fifo = 0; fifo < NUM_FIFO; fifo++) begin
+      listed += {{FIFO_W{1'b0}}, fifo_count[fifo*COUNT_W+:COUNT_W]};
+    end
+  end
+
+  a_entries_conserved :
+  assert property (listed == {{FIFO_W{1'b0}}, in_use})
+  else $error("calendar lists %0d entries, free list accounts for %0d", listed, in_use);
+
+  a_store_free :
+  assert property (store |-> free_valid)
+  else $error("calendar store without a free entry");
+
+  a_store_fifo :
+  assert property (store |-> store_fifo < NUM_FIFO);
+
+  a_move_listed :
+  assert property (issue_valid |-> fifo_count[issue_fifo*COUNT_W+:COUNT_W] != '0)
+  else $error("mover takes an entry of empty fifo %0d", issue_fifo);
+
+  // a pick is issued only while its fifo still shows the head it was made from
+  a_pick_current :
+  assert property (issue_pick |-> fifo_count[pick_fifo*COUNT_W+:COUNT_W] != '0 &&
+      fifo_head_addr[pick_fifo*ADDR_W+:ADDR_W] == pick_addr &&
+      fifo_head_tag[pick_fifo*DUE_TAG_W+:DUE_TAG_W] == pick_tag)
+  else $error("mover issues a stale head of fifo %0d", pick_fifo);
+
+  // a chain of the current epoch takes only entries of one due time
+  a_chain_same_due :
+  assert property (chain && next_tag[DUE_TAG_W-1-:EPOCH_W] == now_epoch |-> next_tag == issue_tag);
+
+  // The ordering rule: within an epoch, an entry moved while the last entry
+  // moved is not yet due is due no earlier than that entry. Entries of an
+  // older epoch are left out.
+  logic last_valid;
+  logic [DUE_TAG_W-1:0] last_tag;
+  wire [17:0] last_wait = last_tag[17:0] - now_ns;
+  wire [17:0] move_step = move_tag[17:0] - last_tag[17:0];
+  wire move_current = move_valid && move_tag[DUE_TAG_W-1-:EPOCH_W] == now_epoch;
+  wire last_pending = last_valid && last_tag[DUE_TAG_W-1-:EPOCH_W] == now_epoch &&
+      !last_wait[17] && last_wait != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_valid <= 1'b0;
+      last_tag   <= '0;
+    end else if (move_current) begin
+      last_valid <= 1'b1;
+      last_tag   <= move_tag;
+    end
+  end
+
+  a_move_due_order :
+  assert property (move_current && last_pending |-> $signed(move_step) >= 0)
+  else
+    $error("mover moves due %0d after due %0d", $sampled(move_tag[17:0]), $sampled(last_tag[17:0]));
+
+  c_chain_long :
+  cover property (chain [* 31]);
+
+  c_run_dry :
+  cover property (free_valid ##1 !free_valid);
+
+endmodule
+
+bind cvy_rel_group cvy_rel_group_chk #(
+    .NUM_ENTRY(NUM_ENTRY),
+    .NUM_FIFO (NUM_FIFO)
+) u_cvy_rel_group_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .free_valid(free_valid),
+    .store(store),
+    .store_fifo(store_fifo),
+    .fresh(fresh),
+    .recycled_count(recycled_count),
+    .fifo_count(fifo_count),
+    .fifo_head_addr(fifo_head_addr),
+    .fifo_head_tag(fifo_head_tag),
+    .issue_valid(issue_valid),
+    .issue_fifo(issue_fifo),
+    .issue_pick(issue_pick),
+    .pick_fifo(pick_fifo),
+    .pick_addr(pick_addr),
+    .pick_tag(pick_tag),
+    .chain(chain),
+    .issue_tag(issue_tag),
+    .next_tag(next_tag),
+    .now_ns(now_ns),
+    .now_epoch(now_epoch),
+    .move_valid(move_valid),
+    .move_tag(move_tag)
+);
