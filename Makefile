@@ -387,7 +387,7 @@ coverage: venv-ready
 # build/formal, and any status but a pass fails the target
 
 FORMAL_RUNS := sta_state sta_commit.order sta_commit.wrap sta_commit.full sta_commit.watch \
-	rel_release.safety rel_release.lost
+	rel_release.safety rel_release.lost rel_release.unit rel_release.reach
 FORMAL_TIMEOUT ?= 600
 
 formal_file = $(firstword $(subst ., ,$(1)))
