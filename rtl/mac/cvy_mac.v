@@ -124,8 +124,10 @@ module cvy_mac (
   reg [NUM_LANE-1:0] lane_cell0;
   reg [NUM_LANE-1:0] lane_cell1;
   reg [NUM_LANE-1:0] lane_cand;
+  reg [NUM_LANE-1:0] lane_plain;
   reg [BLK_IDX_W-1:0] lane_block[0:NUM_LANE-1];
   reg [BLK_IDX_W-1:0] lane_blocks[0:NUM_LANE-1];
+  reg [BLK_IDX_W-1:0] lane_fresh_block[0:NUM_LANE-1];
   wire [LANE_SPAN-1:0] lane_two_cells_span;
 
   // request: lowest free lane of the channel
@@ -246,6 +248,7 @@ module cvy_mac (
 
   wire [POS_W:0] message_end_a2;
   wire [BLK_IDX_W-1:0] blocks_a2;
+  wire [BLK_IDX_W-1:0] fresh_block_a2;
   wire complete_a2;
   wire [INFO_W-1:0] info_wdata;
   wire error_a2;
@@ -253,6 +256,8 @@ module cvy_mac (
   assign message_end_a2 = {1'b0, payload_a2} + 7'd10;
   assign blocks_a2 = message_end_a2[POS_W:4] + {2'b00, |message_end_a2[3:0]};
   assign complete_a2 = (message_end_a2[3:0] == 4'd0);
+  // the freshness starts at message byte payload + 2
+  assign fresh_block_a2 = {1'b0, payload_a2[POS_W-1:4]} + {2'b00, &payload_a2[3:1]};
   assign error_a2 = (reason_a2 != RSN_NONE);
   assign info_wdata = {
     tag_a2,
@@ -420,23 +425,30 @@ module cvy_mac (
   wire [LANE_SPAN-1:0] lane_error_span;
   wire [LANE_SPAN*BLK_IDX_W-1:0] lane_block_span;
   wire [LANE_SPAN*BLK_IDX_W-1:0] lane_final_span;
+  wire [LANE_SPAN*BLK_IDX_W-1:0] lane_fresh_block_span;
+  wire plain_next_s1;
 
   generate
     for (l = 0; l < LANE_SPAN; l = l + 1) begin : g_lane_span
       if (l < NUM_LANE) begin : g_lane
-        // a lane waits for its candidate, whose freshness value it reads
-        assign lane_ready[l] = lane_busy[l] & lane_setup[l] & lane_cand[l] &
+        // Blocks before the freshness bytes go once every cell is in. The
+        // candidate then follows within six cycles, ahead of the lane's next
+        // turn, which must never be skipped because the chain value returns
+        // only in the lane's own slot.
+        assign lane_ready[l] = lane_busy[l] & lane_setup[l] & (lane_cand[l] | lane_plain[l]) &
             (lane_error[l] | (lane_cell0[l] & (lane_cell1[l] | ~lane_two_cells[l])));
         assign lane_error_span[l] = lane_error[l];
         assign lane_two_cells_span[l] = lane_two_cells[l];
         assign lane_block_span[l*BLK_IDX_W+:BLK_IDX_W] = lane_block[l];
         assign lane_final_span[l*BLK_IDX_W+:BLK_IDX_W] = lane_blocks[l] - 1'b1;
+        assign lane_fresh_block_span[l*BLK_IDX_W+:BLK_IDX_W] = lane_fresh_block[l];
       end else begin : g_pad
         assign lane_ready[l] = 1'b0;
         assign lane_error_span[l] = 1'b0;
         assign lane_two_cells_span[l] = 1'b0;
         assign lane_block_span[l*BLK_IDX_W+:BLK_IDX_W] = {BLK_IDX_W{1'b0}};
         assign lane_final_span[l*BLK_IDX_W+:BLK_IDX_W] = {BLK_IDX_W{1'b0}};
+        assign lane_fresh_block_span[l*BLK_IDX_W+:BLK_IDX_W] = {BLK_IDX_W{1'b0}};
       end
     end
   endgenerate
@@ -444,7 +456,10 @@ module cvy_mac (
   assign ready_s1 = lane_ready[lane_s1];
   assign error_s1 = lane_error_span[lane_s1];
   assign block_s1 = lane_block_span[lane_s1*BLK_IDX_W+:BLK_IDX_W];
-  assign last_s1  = (block_s1 == lane_final_span[lane_s1*BLK_IDX_W+:BLK_IDX_W]);
+  assign last_s1 = (block_s1 == lane_final_span[lane_s1*BLK_IDX_W+:BLK_IDX_W]);
+
+  // the lane's next block holds no freshness byte
+  assign plain_next_s1 = (block_s1 + 1'b1 < lane_fresh_block_span[lane_s1*BLK_IDX_W+:BLK_IDX_W]);
 
   // a key load takes the slot from its lane, which issues one turn later
   always @(*) begin
@@ -483,9 +498,11 @@ module cvy_mac (
       lane_cell0 <= {NUM_LANE{1'b0}};
       lane_cell1 <= {NUM_LANE{1'b0}};
       lane_cand <= {NUM_LANE{1'b0}};
+      lane_plain <= {NUM_LANE{1'b0}};
       for (i = 0; i < NUM_LANE; i = i + 1) begin
-        lane_block[i]  <= {BLK_IDX_W{1'b0}};
+        lane_block[i] <= {BLK_IDX_W{1'b0}};
         lane_blocks[i] <= {BLK_IDX_W{1'b0}};
+        lane_fresh_block[i] <= {BLK_IDX_W{1'b0}};
       end
     end else begin
       if (release_s6) begin
@@ -493,6 +510,7 @@ module cvy_mac (
       end
       if (op_s1 == OP_BLOCK) begin
         lane_block[lane_s1] <= block_s1 + 1'b1;
+        lane_plain[lane_s1] <= plain_next_s1;
       end
       if (req_accept) begin
         lane_busy[req_lane]  <= 1'b1;
@@ -507,6 +525,8 @@ module cvy_mac (
         lane_two_cells[lane_a2] <= two_cells_a2;
         lane_block[lane_a2] <= {BLK_IDX_W{1'b0}};
         lane_blocks[lane_a2] <= blocks_a2;
+        lane_fresh_block[lane_a2] <= fresh_block_a2;
+        lane_plain[lane_a2] <= ~error_a2 & (fresh_block_a2 != {BLK_IDX_W{1'b0}});
       end
       if (arrive_valid & ~arrive_second) begin
         lane_cell0[arrive_lane] <= 1'b1;

@@ -599,8 +599,8 @@ async def test_can_latency(dut):
         f" from request to result ({sorted(set(blocks for _, blocks in figures))} blocks)"
     )
     for latency, blocks in figures:
-        # fetch, candidate, one calendar turn at most to reach the lane's slot, then one turn per block
-        assert latency <= 4 + 2 * 8 + CAND_DELAY + CALENDAR + 7 + CALENDAR * blocks + 4, f"latency {latency}"
+        # fetch of both cells, one calendar turn at most to reach the lane's slot, then one turn per block
+        assert latency <= 4 + 2 * 8 + CALENDAR + 7 + CALENDAR * blocks + 4, f"latency {latency}"
 
 
 @cocotb.test()
