@@ -115,6 +115,7 @@ module cvy_csr (
   `include "cvy_regs.vh"
 
   localparam FRAME_LEN_W = 16;
+  localparam [STATE_IDX_W-1:0] LAST_STATE = NUM_STATE - 1;
   localparam [31:0] IRQ_BITS = (32'd1 << IRQ_DROP_LOGGED_BIT) | (32'd1 << IRQ_LOG_OVERFLOW_BIT) |
       (32'd1 << IRQ_CMD_DONE_BIT) | (32'd1 << IRQ_TIME_STEP_BIT) | (32'd1 << IRQ_KEY_DONE_BIT);
 
@@ -238,6 +239,10 @@ module cvy_csr (
   reg [APB_DATA_W/8-1:0] strb_q;
 
   wire setup;
+  wire [31:0] new_st_cmd;
+  wire [STATE_IDX_W-1:0] new_st_index;
+  wire index_over;
+  wire unused_st_cmd_bits;
   wire wr_en;
   wire cmd_addr;
   wire cmd_refused;
@@ -311,11 +316,25 @@ module cvy_csr (
     end
   end
 
+  // state index past the last state, after the byte lanes of ST_CMD merge
+  assign new_st_cmd = merge(
+      {
+        {(32 - ST_CMD_INDEX_LSB - STATE_IDX_W) {1'b0}}, csr_st_index, {ST_CMD_INDEX_LSB{1'b0}}
+      },
+      wdata_q,
+      strb_q
+  );
+  assign new_st_index = new_st_cmd[ST_CMD_INDEX_LSB+:STATE_IDX_W];
+  assign unused_st_cmd_bits = ^{new_st_cmd[31:ST_CMD_INDEX_LSB+STATE_IDX_W],
+                                new_st_cmd[ST_CMD_INDEX_LSB-1:0]};
+  assign index_over = (addr_q == REG_ST_CMD && new_st_index > LAST_STATE) ||
+      (addr_q == REG_ROUTE_CNT_CMD && wdata_q[STATE_IDX_W-1:0] > LAST_STATE);
+
   assign apb_pready = respond_q;
   assign cmd_addr = addr_q == REG_TBL_CMD || addr_q == REG_ST_CMD;
   assign cmd_refused = cmd_addr && (tbl_busy || st_busy || !init_done);
   assign key_refused = addr_q == REG_KEY_CMD && (key_busy || !init_done);
-  assign refused = (write_q && (cmd_refused || key_refused)) || snap_refused;
+  assign refused = (write_q && (cmd_refused || key_refused || index_over)) || snap_refused;
 
   // every decode below is exact, so an unmapped write reaches no register
   assign wr_en = access_q && write_q && !refused;

@@ -140,6 +140,12 @@ module cvy_sta_pred (
   reg [STATE_IDX_W-1:0] trigger_route_q;
   reg [DEPTH-1:0] mark;
   wire [PTR_W-1:0] granted;
+  wire [IDX_W-1:0] head_idx;
+  wire head_ahead;
+  wire head_near;
+  wire stale_past_head;
+  wire stale_before_retire;
+  wire stale_ungranted;
   reg [WIDE-1:0] eligible_vec;
   reg [WIDE-1:0] stale_wrap;
   wire [WIDE-1:0] eligible_high;
@@ -354,8 +360,22 @@ module cvy_sta_pred (
   // The pick is two cycles old, so its flags are checked again. An entry
   // granted in the cycle it turned stale is in the commit pipeline by now.
   assign stale_idx = stale_pick[IDX_W-1:0];
-  assign stale_ready = stale_found && stale[stale_idx] && !wait_flag[stale_idx] &&
-      ({{(PTR_W - IDX_W) {1'b0}}, stale_idx - retire_idx} >= granted);
+  assign stale_ready = stale_found && stale[stale_idx] && !wait_flag[stale_idx] && stale_ungranted;
+
+  // Same test as for the eligible entries, built from index compares
+  // because a subtract from the head pointer does not fit in the cycle. With
+  // the head a whole queue ahead every entry is granted. Otherwise the
+  // ungranted entries run from the head up to the retire index, around the
+  // ring.
+  assign head_idx = head_ptr[IDX_W-1:0];
+  assign head_ahead = (head_idx >= retire_idx);
+  assign head_near = head_ahead ? (head_ptr[PTR_W-1:IDX_W] == retire_ptr[PTR_W-1:IDX_W]) :
+      (head_ptr[PTR_W-1:IDX_W] == retire_ptr[PTR_W-1:IDX_W] + 1'b1);
+  assign stale_past_head = (stale_idx >= head_idx);
+  assign stale_before_retire = (stale_idx < retire_idx);
+  assign stale_ungranted = head_near && (head_ahead ? (stale_past_head || stale_before_retire) :
+      (stale_past_head && stale_before_retire));
+
   assign front_go = front_valid_f1 && secured_f1;
   assign next_target_idx = stale_ready ? stale_idx : walk_idx;
 

@@ -32,6 +32,7 @@ KEY_VALUE = [0x0600, 0x0604, 0x0608, 0x060C]
 KEY_CMD = 0x0610
 
 INIT_DONE, CMD_BUSY, CMD_VALID, ST_BUSY, KEY_BUSY = 1, 2, 4, 8, 16
+NUM_STATE = 4184
 NUM_PROF = 16
 
 NUM_ETH = 4
@@ -434,8 +435,11 @@ async def test_read_write(dut):
             mask = CMD_REGS[addr]
         else:
             mask = RW_REGS[addr][0]
-        await bench.write(addr, data, strobe)
-        shadow[addr] = strobe_merge(shadow[addr], data, strobe) & mask
+        word = strobe_merge(shadow[addr], data, strobe) & mask
+        refused = addr == ST_CMD and word >> 16 >= NUM_STATE
+        await bench.write(addr, data, strobe, error=refused)
+        if not refused:
+            shadow[addr] = word
         if random.random() < 0.5:
             await bench.expect(addr, shadow[addr])
     for addr in addresses:
@@ -1854,3 +1858,85 @@ async def test_snapshot_counters(dut):
         assert bench.sums.get(name, 0) == total & 0xFFFFFFFF, f"{name}: {bench.sums.get(name)} vs {total}"
     assert bench.swaps == 14 and bench.totals[("drop", 13)] > 1000
     assert sum(bench.totals.get(("rx_bytes", port), 0) for port in range(NUM_PORT)) > 0
+
+
+async def answer_route_reads(dut, reads):
+    while True:
+        await FallingEdge(dut.clk)
+        if int(dut.csr_cnt_rd_valid.value):
+            reads.append(int(dut.csr_cnt_rd_index.value))
+            for _ in range(random.randint(1, 6)):
+                await FallingEdge(dut.clk)
+            dut.sta_cnt_rd_accept.value = random.getrandbits(32)
+            dut.sta_cnt_rd_drop.value = random.getrandbits(32)
+            dut.sta_cnt_rd_done.value = 1
+            await FallingEdge(dut.clk)
+            dut.sta_cnt_rd_done.value = 0
+
+
+@cocotb.test()
+async def test_state_index_range(dut):
+    """A state index past the last state is refused by ST_CMD and ROUTE_CNT_CMD
+    and changes nothing, with byte lanes merged before the check."""
+    bench = CsrBench(dut)
+    await bench.start()
+    state = bench.state
+    reads = []
+    cocotb.start_soon(answer_route_reads(dut, reads))
+    edges = [0, NUM_STATE - 1, NUM_STATE, NUM_STATE + 1, 0x1FFF]
+
+    # state commands, some with partial byte lanes
+    stored = 0
+    refusals = 0
+    for round_index in range(120):
+        if round_index < len(edges):
+            index = edges[round_index]
+        elif random.random() < 0.5:
+            index = random.randrange(NUM_STATE, 0x2000)
+        else:
+            index = random.randrange(NUM_STATE)
+        data = (index << 16) | random.randrange(4) | (random.getrandbits(32) & ~CMD_REGS[ST_CMD])
+        strobe = 0xF if round_index < len(edges) else random.choice([0xF, 0xF, 0x4, 0x8, 0xC, 0xD])
+        word = strobe_merge(stored, data, strobe) & CMD_REGS[ST_CMD]
+        op, merged = word & 0x3, word >> 16
+        allowed = merged < NUM_STATE
+        count = len(state.commands)
+        await bench.write(ST_CMD, data, strobe, error=not allowed)
+        if allowed:
+            stored = word
+            if op in (1, 2):
+                await bench.wait_status_clear(ST_BUSY)
+                assert len(state.commands) == count + 1
+                assert state.commands[-1][:2] == (op, merged)
+                await bench.expect(IRQ_STATUS, CMD_DONE)
+                await bench.write(IRQ_STATUS, CMD_DONE)
+                count += 1
+        else:
+            refusals += 1
+            await ClockCycles(dut.clk, 10)
+            assert not await bench.read(STATUS) & ST_BUSY
+            await bench.expect(IRQ_STATUS, 0, "IRQ_STATUS after a refused ST_CMD")
+        assert len(state.commands) == count
+        await bench.expect(ST_CMD, stored, "ST_CMD read-back")
+    assert refusals > 20
+
+    # route reads
+    for round_index in range(60):
+        if round_index < len(edges):
+            index = edges[round_index]
+        else:
+            index = random.randrange(0x2000)
+        allowed = index < NUM_STATE
+        count = len(reads)
+        await bench.write(ROUTE_CNT_CMD, index, error=not allowed)
+        if allowed:
+            for _ in range(100):
+                if not await bench.read(CNT_STATUS) & ROUTE_BUSY:
+                    break
+            else:
+                raise AssertionError("ROUTE_BUSY stuck")
+            assert reads[count:] == [index]
+        else:
+            await ClockCycles(dut.clk, 10)
+            assert not await bench.read(CNT_STATUS) & ROUTE_BUSY
+            assert len(reads) == count, "a refused ROUTE_CNT_CMD started a read"
