@@ -31,6 +31,7 @@ module cvy_rel (
   localparam STEP_W = 3;
   localparam RKEY_W = 11;
   localparam HOLD_COUNT_W = $clog2(HOLD_DEPTH) + 1;
+  localparam [HOLD_COUNT_W-1:0] HOLD_FULL = HOLD_DEPTH - 2;
 
   input wire clk;
   input wire rst_n;
@@ -253,6 +254,7 @@ module cvy_rel (
       wire hold_push;
       wire hold_pop;
       wire direct;
+      reg hold_full;
       reg [ENQ_W-1:0] enq_entry;
       integer pick;
 
@@ -315,10 +317,10 @@ module cvy_rel (
           end
         end
 
-        assign win[queue] = due[queue] && (beaten == {NUM_GROUP{1'b0}});
+        assign win[queue] = due[queue] && (beaten == {NUM_GROUP{1'b0}}) && !hold_full;
       end
 
-      assign release_now = (due != {NUM_GROUP{1'b0}});
+      assign release_now = (due != {NUM_GROUP{1'b0}}) && !hold_full;
 
       always @(*) begin
         release_entry = {ENQ_W{1'b0}};
@@ -342,6 +344,17 @@ module cvy_rel (
           .head_data(hold_head),
           .count(hold_count)
       );
+
+      // A nearly full hold fifo takes the egress ahead of due held entries,
+      // so it cannot overflow. The flag is registered, so it rises two words
+      // short of full.
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          hold_full <= 1'b0;
+        end else begin
+          hold_full <= (hold_count >= HOLD_FULL);
+        end
+      end
 
       assign hold_push = imm_valid && dest_s2[port] && (release_now || hold_count != {HOLD_COUNT_W{1'b0}});
       assign hold_pop = hold_head_valid && !release_now;

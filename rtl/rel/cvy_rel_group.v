@@ -130,7 +130,7 @@ module cvy_rel_group (
   wire [NUM_FIFO*COUNT_W-1:0] count_next;
   reg [COUNT_W-1:0] arrival_count;
   reg [ADDR_W-1:0] arrival_tail;
-  wire retire_store;
+  reg retire_store;
   wire store_first;
   wire link_write;
   wire [ADDR_W-1:0] link_addr;
@@ -149,7 +149,6 @@ module cvy_rel_group (
     end
   end
 
-  assign retire_store = issue_valid && (issue_fifo == store_fifo);
   assign store_first = (arrival_count == {COUNT_W{1'b0}}) ||
       (retire_store && arrival_count == {{(COUNT_W - 1) {1'b0}}, 1'b1});
   assign link_write = store && !store_first;
@@ -223,6 +222,17 @@ module cvy_rel_group (
 
   assign issue_pick = !more && pick_valid && move_ready;
   assign read_addr  = more ? next_addr : pick_addr;
+
+  // An arrival at s2 compares against the fifo issued in the same cycle.
+  // The compare is made a cycle ahead against the s1 fifo, because the
+  // head write enable that it drives does not fit the cycle otherwise.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retire_store <= 1'b0;
+    end else begin
+      retire_store <= (chain || issue_pick) && ((more ? issue_fifo : pick_fifo) == arrival_fifo);
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -4,6 +4,7 @@ module cvy_rel_group_chk (
     free_valid,
     store,
     store_fifo,
+    store_addr,
     fresh,
     recycled_count,
     fifo_count,
@@ -11,6 +12,9 @@ module cvy_rel_group_chk (
     fifo_head_tag,
     issue_valid,
     issue_fifo,
+    issue_addr,
+    end_valid,
+    end_fifo,
     issue_pick,
     pick_fifo,
     pick_addr,
@@ -39,6 +43,7 @@ module cvy_rel_group_chk (
   input wire free_valid;
   input wire store;
   input wire [FIFO_W-1:0] store_fifo;
+  input wire [ADDR_W-1:0] store_addr;
   input wire [COUNT_W-1:0] fresh;
   input wire [COUNT_W-1:0] recycled_count;
   input wire [NUM_FIFO*COUNT_W-1:0] fifo_count;
@@ -46,6 +51,9 @@ module cvy_rel_group_chk (
   input wire [NUM_FIFO*DUE_TAG_W-1:0] fifo_head_tag;
   input wire issue_valid;
   input wire [FIFO_W-1:0] issue_fifo;
+  input wire [ADDR_W-1:0] issue_addr;
+  input wire end_valid;
+  input wire [FIFO_W-1:0] end_fifo;
   input wire issue_pick;
   input wire [FIFO_W-1:0] pick_fifo;
   input wire [ADDR_W-1:0] pick_addr;
@@ -96,6 +104,41 @@ module cvy_rel_group_chk (
       fifo_head_tag[pick_fifo*DUE_TAG_W+:DUE_TAG_W] == pick_tag)
   else $error("mover issues a stale head of fifo %0d", pick_fifo);
 
+  // Entries in use, kept apart from the free list. The head registers of a
+  // fifo under the mover are stale until the chain ends, so they are left
+  // out.
+  logic [NUM_ENTRY-1:0] used;
+  logic [ NUM_FIFO-1:0] head_free;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      used <= '0;
+    end else begin
+      if (store) used[store_addr] <= 1'b1;
+      if (issue_valid) used[issue_addr] <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    for (int fifo = 0; fifo < NUM_FIFO; fifo++) begin
+      head_free[fifo] = fifo_count[fifo*COUNT_W+:COUNT_W] != '0 &&
+          !(issue_valid && issue_fifo == FIFO_W'(fifo)) && !(end_valid && end_fifo == FIFO_W'(fifo)) &&
+          !used[fifo_head_addr[fifo*ADDR_W+:ADDR_W]];
+    end
+  end
+
+  a_store_unused :
+  assert property (store |-> !used[store_addr])
+  else $error("calendar stores into entry %0d, which is in use", store_addr);
+
+  a_move_used :
+  assert property (issue_valid |-> used[issue_addr])
+  else $error("mover takes entry %0d, which is free", issue_addr);
+
+  a_head_used :
+  assert property (head_free == '0)
+  else $error("a calendar fifo head names a free entry (fifos %h)", head_free);
+
   // a chain of the current epoch takes only entries of one due time
   a_chain_same_due :
   assert property (chain && next_tag[DUE_TAG_W-1-:EPOCH_W] == now_epoch |-> next_tag == issue_tag);
@@ -111,6 +154,18 @@ module cvy_rel_group_chk (
   wire last_pending = last_valid && last_tag[DUE_TAG_W-1-:EPOCH_W] == now_epoch &&
       !last_wait[17] && last_wait != '0;
 
+  // An epoch value comes back after four steps, so the last entry is
+  // forgotten at every step.
+  logic [EPOCH_W-1:0] last_epoch;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_epoch <= '0;
+    end else begin
+      last_epoch <= now_epoch;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_valid <= 1'b0;
@@ -118,6 +173,8 @@ module cvy_rel_group_chk (
     end else if (move_current) begin
       last_valid <= 1'b1;
       last_tag   <= move_tag;
+    end else if (now_epoch != last_epoch) begin
+      last_valid <= 1'b0;
     end
   end
 
@@ -143,6 +200,7 @@ bind cvy_rel_group cvy_rel_group_chk #(
     .free_valid(free_valid),
     .store(store),
     .store_fifo(store_fifo),
+    .store_addr(store_addr),
     .fresh(fresh),
     .recycled_count(recycled_count),
     .fifo_count(fifo_count),
@@ -150,6 +208,9 @@ bind cvy_rel_group cvy_rel_group_chk #(
     .fifo_head_tag(fifo_head_tag),
     .issue_valid(issue_valid),
     .issue_fifo(issue_fifo),
+    .issue_addr(issue_addr),
+    .end_valid(end_valid),
+    .end_fifo(end_fifo),
     .issue_pick(issue_pick),
     .pick_fifo(pick_fifo),
     .pick_addr(pick_addr),

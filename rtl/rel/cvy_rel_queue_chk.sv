@@ -48,6 +48,18 @@ module cvy_rel_queue_chk (
   wire last_pending = last_valid && last_tag[DUE_TAG_W-1-:EPOCH_W] == now_epoch &&
       !last_wait[DUE_W-1] && last_wait != '0;
 
+  // An epoch value comes back after four steps, so the last entry is
+  // forgotten at every step.
+  logic [EPOCH_W-1:0] last_epoch;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_epoch <= '0;
+    end else begin
+      last_epoch <= now_epoch;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_valid <= 1'b0;
@@ -55,6 +67,8 @@ module cvy_rel_queue_chk (
     end else if (push) begin
       last_valid <= 1'b1;
       last_tag   <= push_tag;
+    end else if (now_epoch != last_epoch) begin
+      last_valid <= 1'b0;
     end
   end
 

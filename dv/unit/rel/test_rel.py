@@ -18,6 +18,8 @@ NUM_GROUP = 4
 LEAD_NS = 150
 DECISION_NS = 320
 FLUSH_BASE = 16
+# entries of one source group that can fall due within the move window
+GROUP_DUE_LIMIT = 60
 # 48 ns, how early a new frame goes ahead of a flush
 URGENT_CYCLES = 29
 # the mover takes a head with a new due time at most once per tree pass
@@ -731,3 +733,176 @@ async def test_random_reference(dut):
     dut._log.info("decisions too late to hold, sent as immediate: %d", channels.late)
     released, worst = await finish(bench, dut, 4000)
     assert released > 2000
+
+
+async def watch_stores(dut, group, stored):
+    """Calendar address of every held entry that a group stores, by outcome number."""
+    unit = dut.g_group[group].u_group
+    while True:
+        await FallingEdge(dut.clk)
+        if int(unit.store.value):
+            stored[int(unit.store_entry.value) & ((1 << ID_W) - 1)] = int(unit.store_addr.value)
+
+
+def released_once(bench):
+    """Every outcome at every destination exactly once and unchanged, and no held one early; returns the errors and how late held ones left."""
+    errors = []
+    late = []
+    for item in bench.outcomes:
+        held = item.delayed and item.stamp_epoch == bench.epochs[item.edge + 1]
+        edge = bench.due_edge(item)[0] if held else None
+        for port in item.ports():
+            got = bench.seen.pop((item.ident, port), [])
+            if len(got) != 1:
+                errors.append(f"outcome {item.ident} (held {held}) at egress {port} enqueued {len(got)} times")
+                continue
+            at, entry = got[0]
+            if entry != item.entry:
+                errors.append(f"outcome {item.ident} at egress {port} changed to {entry:x}")
+            if held:
+                if edge is None or at < edge:
+                    errors.append(f"outcome {item.ident} at egress {port} released at {at}, due {edge}")
+                else:
+                    late.append((port, edge, at, item))
+    for key, got in bench.seen.items():
+        errors.append(f"unexpected enqueue of {key[0]} at egress {key[1]}, {len(got)} times")
+    return errors, late
+
+
+@cocotb.test()
+async def test_take_recycled(dut):
+    """A fifo's only entry sits at a reused address whose old link carries its own due tag, and a second entry arrives around its take."""
+    random.seed(cocotb.RANDOM_SEED + 10)
+    delays = [500, 2000] + [500] * (NUM_CLASS - 2)
+    await reset(dut, delays)
+    bench = Bench(dut, delays)
+    frames = NUM_GROUP * 8
+    spacing = 100
+
+    # Every entry of group 0 is used once, by 32-PDU frames of ETH0 class 0
+    # in address order, so entry 32k+30 keeps a link to 32k+31 with the due
+    # tag of frame k.
+    start = bench.time_ns
+    stamps = []
+    for frame in range(frames):
+        await run_until(bench, start + frame * spacing * 5 // 3)
+        stamps.append(bench.time_ns)
+        for _ in range(32):
+            await bench.cycle(bench.outcome(16, 0, 1 << random.randrange(16), stamp=stamps[-1]))
+    for _ in range(600):
+        await bench.cycle()
+
+    # four steps bring the epoch back to the same value and the time back
+    # to before the first frame
+    back = bench.time_ns - start + 1000
+    for _ in range(4):
+        bench.step_time(-back // 4)
+        for _ in range(8):
+            await bench.cycle()
+    assert bench.epoch == 0 and bench.time_ns < start - 300, "time not brought back"
+
+    # Again 32 stores per frame time: 30 fillers of another fifo of the group,
+    # then a lone entry with the tag of frame k (address 32k+30), then one
+    # more entry of its fifo, 0 to 31 cycles later, due 100 ns after it.
+    lones = {}
+    stored = {}
+    cocotb.start_soon(watch_stores(dut, 0, stored))
+    taken = 0
+    for frame in range(frames):
+        stamp = stamps[frame]
+        await run_until(bench, stamp + 290)
+        filler_stamp = bench.time_ns
+        for _ in range(30):
+            await bench.cycle(bench.outcome(0, 1, 1 << random.randrange(16), stamp=filler_stamp))
+        assert bench.time_ns + 1 < stamp + delays[0] - LEAD_NS, "lone entry without its lead"
+        lone = bench.outcome(16, 0, 1 << random.randrange(NUM_PORT), stamp=stamp)
+        lones[lone.ident] = frame * 32 + 30
+        await bench.cycle(lone)
+        for _ in range(frame):
+            await bench.cycle()
+        await bench.cycle(bench.outcome(16, 0, 1 << random.randrange(NUM_PORT), stamp=stamp + 100))
+        taken += 1
+
+    for _ in range(2500):
+        await bench.cycle()
+    errors, late = released_once(bench)
+    for ident, addr in lones.items():
+        if stored.get(ident) != addr:
+            errors.append(f"lone entry {ident} stored at {stored.get(ident)}, not at reused entry {addr}")
+    for text in errors[:20]:
+        dut._log.error(text)
+    dut._log.info("held releases %d, latest %d cycles after due", len(late), max(at - edge for _, edge, at, _ in late))
+    assert not errors, f"{len(errors)} errors"
+    assert taken == frames and len(late) == frames * 64
+
+
+@cocotb.test()
+async def test_hold_full(dut):
+    """Immediate outcomes keep coming to an egress while 320 held entries fall due there: none is lost, and the held entries wait."""
+    random.seed(cocotb.RANDOM_SEED + 11)
+    delays = [2000] * NUM_CLASS
+    await reset(dut, delays)
+    bench = Bench(dut, delays)
+    egress = 1
+
+    stamp = bench.time_ns
+    frames = [deque(bench.outcome(source, random.randrange(NUM_CLASS), 1 << egress, stamp=stamp) for _ in range(80))
+              for source in (16, 17, 18, 19)]
+    while any(frames):
+        for frame in frames:
+            if frame:
+                await bench.cycle(frame.popleft())
+
+    # one immediate outcome per cycle from just before the due time, some of
+    # them also to an idle egress
+    await run_until(bench, stamp + delays[0] - 5)
+    for _ in range(500):
+        dest = 1 << egress
+        if random.random() < 0.2:
+            dest |= 1 << 18
+        await bench.cycle(bench.outcome(random.randrange(16), 0, dest, delayed=False))
+    for _ in range(1200):
+        await bench.cycle()
+
+    errors, late = released_once(bench)
+    for text in errors[:20]:
+        dut._log.error(text)
+    dut._log.info("held releases %d, latest %d cycles after due", len(late), max(at - edge for _, edge, at, _ in late))
+    assert not errors, f"{len(errors)} errors"
+    assert len(late) == 320
+
+
+@cocotb.test()
+async def test_one_source_due_together(dut):
+    """Three tunnel frames of ETH0 in classes of 5 us, 2 us and 500 ns end 3 us and 1.5 us apart and fall due together."""
+    random.seed(cocotb.RANDOM_SEED + 12)
+    delays = [5000, 2000, 500] + [500] * (NUM_CLASS - 3)
+    await reset(dut, delays)
+    bench = Bench(dut, delays)
+
+    start = bench.time_ns
+    for klass, end in ((0, 0), (1, 3000), (2, 4500)):
+        await run_until(bench, start + end)
+        stamp = bench.time_ns
+        for _ in range(32):
+            await bench.cycle(bench.outcome(16, klass, 1 << random.randrange(16), stamp=stamp))
+    for _ in range(1000):
+        await bench.cycle()
+
+    errors, late = released_once(bench)
+    for text in errors[:20]:
+        dut._log.error(text)
+    assert not errors, f"{len(errors)} errors"
+    assert len(late) == 96
+
+    # lateness beyond one cycle per frame due before it at the same egress,
+    # which the mover of one source group cannot avoid here
+    beyond = defaultdict(int)
+    for port in range(NUM_PORT):
+        releases = sorted((edge, at, item.klass) for p, edge, at, item in late if p == port)
+        ready = -1
+        for edge, at, klass in releases:
+            ready = max(edge, ready + 1)
+            beyond[klass] = max(beyond[klass], at - ready)
+    dut._log.info("released late beyond the egress order, by class: %s cycles", dict(sorted(beyond.items())))
+    assert max(beyond.values()) <= len(late) - GROUP_DUE_LIMIT, "later than one cycle per entry beyond the limit"
