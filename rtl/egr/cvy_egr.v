@@ -138,9 +138,10 @@ module cvy_egr (
   wire [NUM_REQ-1:0] desc_valid;
   wire [NUM_REQ-1:0] desc_ready;
   wire [NUM_REQ*CELL_IDX_W-1:0] desc_handle;
-  wire [NUM_REQ-1:0] dec_valid;
-  wire [NUM_REQ-1:0] dec_ready;
-  wire [NUM_REQ*CELL_IDX_W-1:0] dec_handle;
+  wire [NUM_REQ-1:0] drop_dec_valid;
+  wire [NUM_REQ*CELL_IDX_W-1:0] drop_dec_handle;
+  wire [NUM_REQ-1:0] done_dec_valid;
+  wire [NUM_REQ*CELL_IDX_W-1:0] done_dec_handle;
   wire [REQ_IDX_W-1:0] rd_index;
   wire [REQ_IDX_W-1:0] desc_index;
 
@@ -155,6 +156,10 @@ module cvy_egr (
   wire [NUM_REQ-1:0] rd_rsp_hit;
   wire [NUM_REQ-1:0] desc_rsp_hit;
 
+  // The template class picks a queue in the enqueue cycle, so it is taken
+  // from a register rather than straight from the register block.
+  reg [NUM_ETH*ETH_CLASS_W-1:0] tpl_class_q;
+
   genvar b;
   genvar p;
   genvar r;
@@ -164,6 +169,14 @@ module cvy_egr (
       egr_init_done <= 1'b0;
     end else begin
       egr_init_done <= 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tpl_class_q <= {(NUM_ETH * ETH_CLASS_W) {1'b0}};
+    end else begin
+      tpl_class_q <= cfg_tpl_class;
     end
   end
 
@@ -211,9 +224,10 @@ module cvy_egr (
   ) u_dec_merge (
       .clk(clk),
       .rst_n(rst_n),
-      .req_valid(dec_valid),
-      .req_ready(dec_ready),
-      .req_handle(dec_handle),
+      .drop_valid(drop_dec_valid),
+      .drop_handle(drop_dec_handle),
+      .done_valid(done_dec_valid),
+      .done_handle(done_dec_handle),
       .out_valid(egr_ref_dec_valid),
       .out_ready(egr_ref_dec_ready),
       .out_handle(egr_ref_dec_handle),
@@ -270,9 +284,10 @@ module cvy_egr (
           .rd_rsp_valid(rd_rsp_hit[b]),
           .rd_rsp_data(rd_rsp_data_s1),
           .rd_rsp_next(rd_rsp_next_s1),
-          .ref_dec_valid(dec_valid[b]),
-          .ref_dec_ready(dec_ready[b]),
-          .ref_dec_handle(dec_handle[b*CELL_IDX_W+:CELL_IDX_W]),
+          .drop_dec_valid(drop_dec_valid[b]),
+          .drop_dec_handle(drop_dec_handle[b*CELL_IDX_W+:CELL_IDX_W]),
+          .done_dec_valid(done_dec_valid[b]),
+          .done_dec_handle(done_dec_handle[b*CELL_IDX_W+:CELL_IDX_W]),
           .drop_valid(egr_drop_valid[b]),
           .sent_valid(egr_sent_valid[b]),
           .can_tx_valid(can_tx_valid[b]),
@@ -295,6 +310,10 @@ module cvy_egr (
     for (p = 0; p < NUM_ETH; p = p + 1) begin : g_eth
       localparam integer REQ = PORT_ETH0 + p;
 
+      // drops, walks and sent frames share one stream into the table
+      assign drop_dec_valid[REQ] = 1'b0;
+      assign drop_dec_handle[REQ*CELL_IDX_W+:CELL_IDX_W] = {CELL_IDX_W{1'b0}};
+
       cvy_egr_eth u_eth (
           .clk(clk),
           .rst_n(rst_n),
@@ -307,7 +326,7 @@ module cvy_egr (
           .cfg_tun_udp_port(cfg_tun_udp_port),
           .cfg_tpl_udp(cfg_tpl_udp[p]),
           .cfg_tpl_vlan_en(cfg_tpl_vlan_en[p]),
-          .cfg_tpl_class(cfg_tpl_class[p*ETH_CLASS_W+:ETH_CLASS_W]),
+          .cfg_tpl_class(tpl_class_q[p*ETH_CLASS_W+:ETH_CLASS_W]),
           .cfg_tpl_dmac(cfg_tpl_dmac[p*48+:48]),
           .cfg_tpl_smac(cfg_tpl_smac[p*48+:48]),
           .cfg_tpl_vid(cfg_tpl_vid[p*VID_W+:VID_W]),
@@ -330,9 +349,8 @@ module cvy_egr (
           .desc_req_handle(desc_handle[REQ*CELL_IDX_W+:CELL_IDX_W]),
           .desc_rsp_valid(desc_rsp_hit[REQ]),
           .desc_rsp_data(desc_rsp_data_s1),
-          .ref_dec_valid(dec_valid[REQ]),
-          .ref_dec_ready(dec_ready[REQ]),
-          .ref_dec_handle(dec_handle[REQ*CELL_IDX_W+:CELL_IDX_W]),
+          .ref_dec_valid(done_dec_valid[REQ]),
+          .ref_dec_handle(done_dec_handle[REQ*CELL_IDX_W+:CELL_IDX_W]),
           .drop_valid(egr_drop_valid[REQ]),
           .sent_valid(egr_sent_valid[REQ]),
           .tx_tdata(eth_tx_tdata[p*BEAT_W+:BEAT_W]),

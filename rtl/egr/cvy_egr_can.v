@@ -14,9 +14,10 @@ module cvy_egr_can (
     rd_rsp_valid,
     rd_rsp_data,
     rd_rsp_next,
-    ref_dec_valid,
-    ref_dec_ready,
-    ref_dec_handle,
+    drop_dec_valid,
+    drop_dec_handle,
+    done_dec_valid,
+    done_dec_handle,
     drop_valid,
     sent_valid,
     can_tx_valid,
@@ -52,9 +53,10 @@ module cvy_egr_can (
   input rd_rsp_valid;
   input [CELL_W-1:0] rd_rsp_data;
   input [CELL_IDX_W-1:0] rd_rsp_next;
-  output ref_dec_valid;
-  input ref_dec_ready;
-  output [CELL_IDX_W-1:0] ref_dec_handle;
+  output drop_dec_valid;
+  output [CELL_IDX_W-1:0] drop_dec_handle;
+  output done_dec_valid;
+  output [CELL_IDX_W-1:0] done_dec_handle;
   output reg drop_valid;
   output sent_valid;
   output can_tx_valid;
@@ -149,9 +151,10 @@ module cvy_egr_can (
       .done_valid(done_valid),
       .done_ready(done_ready),
       .done_handle(done_handle),
-      .ref_dec_valid(ref_dec_valid),
-      .ref_dec_ready(ref_dec_ready),
-      .ref_dec_handle(ref_dec_handle)
+      .drop_dec_valid(drop_dec_valid),
+      .drop_dec_handle(drop_dec_handle),
+      .done_dec_valid(done_dec_valid),
+      .done_dec_handle(done_dec_handle)
   );
 
   always @(posedge clk or negedge rst_n) begin

@@ -1,6 +1,4 @@
-module cvy_egr_can_chk #(
-    parameter DROP_PTR_W = 7
-) (
+module cvy_egr_can_chk (
     clk,
     rst_n,
     enq_valid,
@@ -14,9 +12,10 @@ module cvy_egr_can_chk #(
     rd_req_ready,
     rd_req_cell,
     rd_rsp_valid,
-    ref_dec_valid,
-    ref_dec_ready,
-    ref_dec_handle,
+    drop_dec_valid,
+    drop_dec_handle,
+    done_dec_valid,
+    done_dec_handle,
     drop_valid,
     sent_valid,
     can_tx_valid,
@@ -33,9 +32,7 @@ module cvy_egr_can_chk #(
     in_valid_s1,
     in_valid_s2,
     q_valid,
-    frame_open,
-    fifo_wr_ptr,
-    fifo_rd_ptr
+    frame_open
 );
 
   `include "cvy_defs.vh"
@@ -55,9 +52,10 @@ module cvy_egr_can_chk #(
   input logic rd_req_ready;
   input logic [CELL_IDX_W-1:0] rd_req_cell;
   input logic rd_rsp_valid;
-  input logic ref_dec_valid;
-  input logic ref_dec_ready;
-  input logic [CELL_IDX_W-1:0] ref_dec_handle;
+  input logic drop_dec_valid;
+  input logic [CELL_IDX_W-1:0] drop_dec_handle;
+  input logic done_dec_valid;
+  input logic [CELL_IDX_W-1:0] done_dec_handle;
   input logic drop_valid;
   input logic sent_valid;
   input logic can_tx_valid;
@@ -75,8 +73,6 @@ module cvy_egr_can_chk #(
   input logic in_valid_s2;
   input logic [CANQ_DEPTH-1:0] q_valid;
   input logic frame_open;
-  input logic [DROP_PTR_W:0] fifo_wr_ptr;
-  input logic [DROP_PTR_W:0] fifo_rd_ptr;
 
   logic [HDR_W-1:0] header;
   logic tx_accept;
@@ -113,12 +109,6 @@ module cvy_egr_can_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_req_valid && !rd_req_ready |=> rd_req_valid && $stable(
       rd_req_cell
-  ));
-
-  a_ref_dec_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ref_dec_valid && !ref_dec_ready |=> ref_dec_valid && $stable(
-      ref_dec_handle
   ));
 
   a_can_tx_stable :
@@ -232,18 +222,15 @@ module cvy_egr_can_chk #(
   int in_flight;
 
   function automatic int count_inside(logic [CANQ_DEPTH-1:0] valid, logic s1, logic s2, logic open,
-                                      logic [DROP_PTR_W:0] wr_ptr, logic [DROP_PTR_W:0] rd_ptr,
-                                      logic out);
-    logic [DROP_PTR_W:0] fifo_count;
+                                      logic drop_out, logic done_out);
     int count;
     count = 0;
     for (int i = 0; i < CANQ_DEPTH; i++) count += int'(valid[i]);
-    fifo_count = wr_ptr - rd_ptr;
-    return count + int'(s1) + int'(s2) + int'(open) + int'(fifo_count) + int'(out);
+    return count + int'(s1) + int'(s2) + int'(open) + int'(drop_out) + int'(done_out);
   endfunction
 
   assign in_flight = count_inside(
-      q_valid, in_valid_s1, in_valid_s2, frame_open, fifo_wr_ptr, fifo_rd_ptr, ref_dec_valid
+      q_valid, in_valid_s1, in_valid_s2, frame_open, drop_dec_valid, done_dec_valid
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -259,37 +246,37 @@ module cvy_egr_can_chk #(
         assert (!held[enq_entry[ENQ_HANDLE_LSB+:CELL_IDX_W]])
         else $error("handle %0d enqueued while still held", enq_entry[ENQ_HANDLE_LSB+:CELL_IDX_W]);
       end
-      if (ref_dec_valid && ref_dec_ready) begin
-        a_dec_held :
-        assert (held[ref_dec_handle])
-        else $error("decrement of handle %0d that is not held", ref_dec_handle);
+      if (drop_dec_valid) begin
+        a_drop_held :
+        assert (held[drop_dec_handle])
+        else $error("drop decrement of handle %0d that is not held", drop_dec_handle);
       end
-      if (ref_dec_valid && ref_dec_ready) held[ref_dec_handle] <= 1'b0;
+      if (done_dec_valid) begin
+        a_done_held :
+        assert (held[done_dec_handle])
+        else $error("sent decrement of handle %0d that is not held", done_dec_handle);
+      end
+      if (drop_dec_valid) held[drop_dec_handle] <= 1'b0;
+      if (done_dec_valid) held[done_dec_handle] <= 1'b0;
       if (enq_valid) held[enq_entry[ENQ_HANDLE_LSB+:CELL_IDX_W]] <= 1'b1;
       enq_total  <= enq_total + enq_valid;
-      dec_total  <= dec_total + (ref_dec_valid && ref_dec_ready);
+      dec_total  <= dec_total + drop_dec_valid + done_dec_valid;
       drop_total <= drop_total + drop_valid;
       sent_total <= sent_total + sent_valid;
     end
   end
 
   a_conserved :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      enq_total - dec_total == longint'(count_inside(
-      q_valid, in_valid_s1, in_valid_s2, frame_open, fifo_wr_ptr, fifo_rd_ptr, ref_dec_valid
-  )))
+  assert property (@(posedge clk) disable iff (!rst_n) enq_total - dec_total == longint'(in_flight))
   else $error("%0d enqueued, %0d decremented, %0d inside", enq_total, dec_total, in_flight);
 
   a_outcomes :
-  assert property (@(posedge clk) disable iff (!rst_n) count_inside(
-      q_valid, in_valid_s1, in_valid_s2, frame_open, fifo_wr_ptr, fifo_rd_ptr, ref_dec_valid
-  ) == 0 |-> drop_total + sent_total == dec_total);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_flight == 0 |-> drop_total + sent_total == dec_total);
 
 endmodule
 
-bind cvy_egr_can cvy_egr_can_chk #(
-    .DROP_PTR_W(CAN_DROP_PTR_W)
-) u_chk (
+bind cvy_egr_can cvy_egr_can_chk u_chk (
     .clk(clk),
     .rst_n(rst_n),
     .enq_valid(enq_valid),
@@ -303,9 +290,10 @@ bind cvy_egr_can cvy_egr_can_chk #(
     .rd_req_ready(rd_req_ready),
     .rd_req_cell(rd_req_cell),
     .rd_rsp_valid(rd_rsp_valid),
-    .ref_dec_valid(ref_dec_valid),
-    .ref_dec_ready(ref_dec_ready),
-    .ref_dec_handle(ref_dec_handle),
+    .drop_dec_valid(drop_dec_valid),
+    .drop_dec_handle(drop_dec_handle),
+    .done_dec_valid(done_dec_valid),
+    .done_dec_handle(done_dec_handle),
     .drop_valid(drop_valid),
     .sent_valid(sent_valid),
     .can_tx_valid(can_tx_valid),
@@ -322,7 +310,5 @@ bind cvy_egr_can cvy_egr_can_chk #(
     .in_valid_s1(u_queue.in_valid_s1),
     .in_valid_s2(u_queue.in_valid_s2),
     .q_valid(u_queue.q_valid),
-    .frame_open(u_tx.frame_open),
-    .fifo_wr_ptr(u_dec.fifo_wr_ptr),
-    .fifo_rd_ptr(u_dec.fifo_rd_ptr)
+    .frame_open(u_tx.frame_open)
 );

@@ -1,18 +1,14 @@
-module cvy_egr_can_dec_chk #(
-    parameter DROP_DEPTH = 16,
-    parameter DROP_PTR_W = 4
-) (
+module cvy_egr_can_dec_chk (
     clk,
     rst_n,
     drop_valid,
-    fifo_wr_ptr,
-    fifo_rd_ptr,
-    take_drop,
-    take_done,
+    drop_handle,
     done_valid,
     done_handle,
-    ref_dec_valid,
-    ref_dec_ready
+    drop_dec_valid,
+    drop_dec_handle,
+    done_dec_valid,
+    done_dec_handle
 );
 
   `include "cvy_defs.vh"
@@ -20,60 +16,44 @@ module cvy_egr_can_dec_chk #(
   input logic clk;
   input logic rst_n;
   input logic drop_valid;
-  input logic [DROP_PTR_W:0] fifo_wr_ptr;
-  input logic [DROP_PTR_W:0] fifo_rd_ptr;
-  input logic take_drop;
-  input logic take_done;
+  input logic [CELL_IDX_W-1:0] drop_handle;
   input logic done_valid;
   input logic [CELL_IDX_W-1:0] done_handle;
-  input logic ref_dec_valid;
-  input logic ref_dec_ready;
+  input logic drop_dec_valid;
+  input logic [CELL_IDX_W-1:0] drop_dec_handle;
+  input logic done_dec_valid;
+  input logic [CELL_IDX_W-1:0] done_dec_handle;
 
-  logic [DROP_PTR_W:0] fifo_count;
+  default clocking cb @(posedge clk);
+  endclocking
 
-  assign fifo_count = fifo_wr_ptr - fifo_rd_ptr;
+  default disable iff (!rst_n);
 
-  // drop fifo
-  a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_count <= DROP_DEPTH);
+  // every drop and every sent frame leaves in the next cycle
+  a_drop_passed :
+  assert property (drop_valid |=> drop_dec_valid && drop_dec_handle == $past(drop_handle));
 
-  a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      drop_valid |-> fifo_count < DROP_DEPTH || take_drop);
+  a_done_passed :
+  assert property (done_valid |=> done_dec_valid && done_dec_handle == $past(done_handle));
 
-  a_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) take_drop |-> fifo_count != 0);
+  a_no_extra :
+  assert property (!drop_valid && !done_valid |=> !drop_dec_valid && !done_dec_valid);
 
-  // one source into the output register at a time
-  a_one_take :
-  assert property (@(posedge clk) disable iff (!rst_n) !(take_drop && take_done));
-
-  a_take_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (take_drop || take_done) |-> !ref_dec_valid || ref_dec_ready);
-
-  // sent handoff holds until taken
-  a_done_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      done_valid && !take_done |=> done_valid && $stable(
-      done_handle
-  ));
+  // a frame is dropped or sent by this bus, never both at once
+  a_one_outcome :
+  assert property (drop_dec_valid && done_dec_valid |-> drop_dec_handle != done_dec_handle);
 
 endmodule
 
-bind cvy_egr_can_dec cvy_egr_can_dec_chk #(
-    .DROP_DEPTH(DROP_DEPTH),
-    .DROP_PTR_W(DROP_PTR_W)
-) u_dec_chk (
+bind cvy_egr_can_dec cvy_egr_can_dec_chk u_dec_chk (
     .clk(clk),
     .rst_n(rst_n),
     .drop_valid(drop_valid),
-    .fifo_wr_ptr(fifo_wr_ptr),
-    .fifo_rd_ptr(fifo_rd_ptr),
-    .take_drop(take_drop),
-    .take_done(take_done),
+    .drop_handle(drop_handle),
     .done_valid(done_valid),
     .done_handle(done_handle),
-    .ref_dec_valid(ref_dec_valid),
-    .ref_dec_ready(ref_dec_ready)
+    .drop_dec_valid(drop_dec_valid),
+    .drop_dec_handle(drop_dec_handle),
+    .done_dec_valid(done_dec_valid),
+    .done_dec_handle(done_dec_handle)
 );

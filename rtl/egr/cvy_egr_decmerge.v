@@ -1,9 +1,10 @@
 module cvy_egr_decmerge (
     clk,
     rst_n,
-    req_valid,
-    req_ready,
-    req_handle,
+    drop_valid,
+    drop_handle,
+    done_valid,
+    done_handle,
     out_valid,
     out_ready,
     out_handle,
@@ -13,42 +14,86 @@ module cvy_egr_decmerge (
   `include "cvy_defs.vh"
 
   parameter NUM = 20;
-  parameter HIST = 8;
 
-  localparam OUT_DEPTH = 4;
-  localparam OUT_PTR_W = 2;
-  localparam OUT_USED_W = 3;
+  // the table is split into groups of 64 handles
+  localparam SLOT_W = 6;
+  localparam SLOTS = 1 << SLOT_W;
+  localparam GROUP_W = CELL_IDX_W - SLOT_W;
+  localparam GROUPS = 1 << GROUP_W;
+  localparam GROUP_BITS = NUM * SLOTS;
+
+  localparam OUT_DEPTH = 8;
+  localparam OUT_PTR_W = 3;
+  localparam OUT_USED_W = 4;
   localparam [OUT_USED_W-1:0] OUT_FULL = OUT_DEPTH;
 
   input wire clk;
   input wire rst_n;
-  input wire [NUM-1:0] req_valid;
-  output wire [NUM-1:0] req_ready;
-  input wire [NUM*CELL_IDX_W-1:0] req_handle;
+  input wire [NUM-1:0] drop_valid;
+  input wire [NUM*CELL_IDX_W-1:0] drop_handle;
+  input wire [NUM-1:0] done_valid;
+  input wire [NUM*CELL_IDX_W-1:0] done_handle;
   output wire out_valid;
   input wire out_ready;
   output wire [CELL_IDX_W-1:0] out_handle;
   output wire [PORT_W-1:0] out_count;
 
-  // two entries per requester, so that its ready comes from a flop
-  reg [NUM-1:0] head_valid;
-  reg [NUM-1:0] head_behind;
-  reg [NUM*CELL_IDX_W-1:0] head_handle;
-  reg [NUM-1:0] spare_valid;
-  reg [NUM-1:0] spare_behind;
-  reg [NUM*CELL_IDX_W-1:0] spare_handle;
+  // set decode
+  wire [NUM*GROUPS-1:0] drop_group_hit;
+  wire [NUM*SLOTS-1:0] drop_slot_hot;
+  wire [NUM*GROUPS-1:0] done_group_hit;
+  wire [NUM*SLOTS-1:0] done_slot_hot;
 
-  // handles issued before, for the age of a new entry
-  reg [HIST-1:0] hist_valid;
-  reg [HIST*CELL_IDX_W-1:0] hist_handle;
+  // table views
+  wire [GROUPS*SLOTS-1:0] slot_pending;
+  wire [GROUPS-1:0] group_pending;
+  wire [GROUPS*NUM-1:0] group_part;
+  wire [GROUPS*SLOT_W-1:0] group_turn;
 
-  // round robin per class and the issue stage
-  reg [NUM-1:0] behind_upper;
-  reg [NUM-1:0] fresh_upper;
-  reg issue_valid_s1;
-  reg [CELL_IDX_W-1:0] issue_handle_s1;
-  reg [NUM-1:0] issue_pop_s1;
-  wire [PORT_W-1:0] issue_count_s1;
+  // pick stage
+  reg [GROUPS-1:0] group_pending_q;
+  reg [GROUPS-1:0] group_above;
+  reg [GROUPS-1:0] group_above_pending_q;
+  wire [GROUPS-1:0] group_above_next;
+  wire [GROUPS-1:0] pick_upper;
+  wire [GROUPS-1:0] pick_hot;
+  wire pick;
+
+  // view stage
+  reg view_valid_s1;
+  reg [GROUPS-1:0] view_hot_s1;
+  reg [SLOTS-1:0] view_slots;
+  reg [SLOT_W-1:0] view_turn;
+  reg [SLOTS-1:0] view_upper;
+
+  // find stage
+  reg find_valid_s2;
+  reg [GROUP_W-1:0] find_group_s2;
+  reg [GROUPS-1:0] find_group_hot_s2;
+  reg [SLOTS-1:0] find_slots_s2;
+  reg [SLOTS-1:0] find_upper_s2;
+  reg [SLOTS-1:0] find_skip_s2;
+  reg find_after_read_s2;
+  wire [SLOTS-1:0] find_free;
+  wire [SLOTS-1:0] find_above;
+  wire [SLOTS-1:0] find_hot;
+
+  // read stage: the row is read and cleared at the same edge
+  reg read_valid_s3;
+  reg [GROUP_W-1:0] read_group_s3;
+  reg [GROUPS-1:0] read_group_hot_s3;
+  reg [SLOTS-1:0] read_hot_s3;
+  wire [SLOT_W-1:0] read_slot_s3;
+
+  // merge and count stages
+  reg merge_valid_s4;
+  reg [CELL_IDX_W-1:0] merge_handle_s4;
+  reg [GROUPS*NUM-1:0] merge_part_s4;
+  reg [NUM-1:0] merge_bits_s4;
+  reg count_valid_s5;
+  reg [CELL_IDX_W-1:0] count_handle_s5;
+  reg [NUM-1:0] count_bits_s5;
+  wire [PORT_W-1:0] count_ones_s5;
 
   // output queue
   reg [OUT_DEPTH*CELL_IDX_W-1:0] out_fifo_handle;
@@ -56,221 +101,311 @@ module cvy_egr_decmerge (
   reg [OUT_PTR_W-1:0] out_wr_ptr;
   reg [OUT_PTR_W-1:0] out_rd_ptr;
   reg [OUT_USED_W-1:0] out_used;
-
-  wire [NUM-1:0] push;
-  wire [NUM-1:0] take;
-  wire [NUM-1:0] in_behind;
-  wire [NUM-1:0] head_issued;
-  wire [NUM-1:0] spare_issued;
-  wire [NUM*NUM-1:0] same;
-  wire [NUM-1:0] behind_req;
-  wire [NUM-1:0] class_req0;
-  wire [NUM-1:0] class_req1;
-  wire [NUM-1:0] class_req2;
-  wire [NUM-1:0] class_req3;
-  wire [NUM-1:0] first0;
-  wire [NUM-1:0] first1;
-  wire [NUM-1:0] first2;
-  wire [NUM-1:0] first3;
-  reg [NUM-1:0] grant;
-  reg [NUM-1:0] grant_upper;
-  reg [CELL_IDX_W-1:0] grant_handle;
-  wire grant_behind;
+  wire [OUT_USED_W-1:0] in_flight;
   wire room;
-  wire issue;
-  wire [NUM-1:0] pop;
+  wire out_push;
   wire out_pop;
+
   integer i;
+  genvar d;
   genvar g;
-  genvar h;
 
-  function [NUM-1:0] first_one;
-    input [NUM-1:0] bits;
-    reg [NUM-1:0] below;
-    integer k;
+  function [SLOTS-1:0] first_slot;
+    input [SLOTS-1:0] bits;
+    reg [SLOTS-1:0] below;
+    integer step;
     begin
-      below = {NUM{1'b0}};
-      for (k = 1; k < NUM; k = k + 1) begin
-        below[k] = below[k-1] | bits[k-1];
+      below = bits << 1;
+      for (step = 1; step < SLOTS; step = step * 2) begin
+        below = below | (below << step);
       end
-      first_one = bits & ~below;
+      first_slot = bits & ~below;
     end
   endfunction
 
-  function [PORT_W-1:0] ones;
-    input [NUM-1:0] bits;
+  function [GROUPS-1:0] first_group;
+    input [GROUPS-1:0] bits;
+    reg [GROUPS-1:0] below;
+    integer step;
+    begin
+      below = bits << 1;
+      for (step = 1; step < GROUPS; step = step * 2) begin
+        below = below | (below << step);
+      end
+      first_group = bits & ~below;
+    end
+  endfunction
+
+  function [GROUPS-1:0] groups_above;
+    input [GROUPS-1:0] hot;
+    reg [GROUPS-1:0] upper;
+    integer step;
+    begin
+      upper = hot << 1;
+      for (step = 1; step < GROUPS; step = step * 2) begin
+        upper = upper | (upper << step);
+      end
+      groups_above = upper;
+    end
+  endfunction
+
+  function [SLOTS-1:0] slots_above;
+    input [SLOT_W-1:0] slot;
     integer k;
     begin
-      ones = {PORT_W{1'b0}};
-      for (k = 0; k < NUM; k = k + 1) begin
-        ones = ones + {{(PORT_W - 1) {1'b0}}, bits[k]};
+      slots_above = {SLOTS{1'b0}};
+      for (k = 0; k < SLOTS; k = k + 1) begin
+        slots_above[k] = (k > slot);
       end
     end
   endfunction
 
-  // A new entry whose handle was issued recently is behind other requesters.
-  // An entry that arrives in the cycle its handle is issued misses the
-  // history, so stored entries are also compared with the last issue.
-  generate
-    for (g = 0; g < NUM; g = g + 1) begin : g_age
-      wire [HIST-1:0] hit;
-
-      for (h = 0; h < HIST; h = h + 1) begin : g_hist
-        assign hit[h] = hist_valid[h] &&
-            (req_handle[g*CELL_IDX_W+:CELL_IDX_W] == hist_handle[h*CELL_IDX_W+:CELL_IDX_W]);
-      end
-
-      assign in_behind[g] = |hit;
-      assign head_issued[g] = issue_valid_s1 &&
-          (head_handle[g*CELL_IDX_W+:CELL_IDX_W] == issue_handle_s1);
-      assign spare_issued[g] = issue_valid_s1 &&
-          (spare_handle[g*CELL_IDX_W+:CELL_IDX_W] == issue_handle_s1);
-    end
-  endgenerate
-
-  // equal heads, every pair compared beside the arbiter rather than after it
-  generate
-    for (g = 0; g < NUM; g = g + 1) begin : g_row
-      for (h = 0; h < NUM; h = h + 1) begin : g_col
-        if (h == g) begin : g_self
-          assign same[g*NUM+h] = 1'b1;
-        end else if (h > g) begin : g_upper
-          assign same[g*NUM+h] = head_handle[g*CELL_IDX_W+:CELL_IDX_W] ==
-              head_handle[h*CELL_IDX_W+:CELL_IDX_W];
-        end else begin : g_lower
-          assign same[g*NUM+h] = same[h*NUM+g];
+  function [GROUP_W-1:0] group_index;
+    input [GROUPS-1:0] hot;
+    integer k;
+    begin
+      group_index = {GROUP_W{1'b0}};
+      for (k = 0; k < GROUPS; k = k + 1) begin
+        if (hot[k]) begin
+          group_index = group_index | k[GROUP_W-1:0];
         end
       end
     end
-  endgenerate
+  endfunction
 
-  // Heads that are behind go first, so that a requester left behind a stream
-  // of multicast drops catches up and is then popped with the others.
-  assign behind_req = head_valid & head_behind;
-  assign class_req0 = behind_req & behind_upper;
-  assign class_req1 = behind_req;
-  assign class_req2 = head_valid & fresh_upper;
-  assign class_req3 = head_valid;
-  assign first0 = first_one(class_req0);
-  assign first1 = first_one(class_req1);
-  assign first2 = first_one(class_req2);
-  assign first3 = first_one(class_req3);
-
-  always @* begin
-    if (|class_req0) begin
-      grant = first0;
-    end else if (|class_req1) begin
-      grant = first1;
-    end else if (|class_req2) begin
-      grant = first2;
-    end else begin
-      grant = first3;
-    end
-  end
-
-  always @* begin
-    grant_handle = {CELL_IDX_W{1'b0}};
-    grant_upper  = {NUM{1'b0}};
-    for (i = 0; i < NUM; i = i + 1) begin
-      if (grant[i]) begin
-        grant_handle = grant_handle | head_handle[i*CELL_IDX_W+:CELL_IDX_W];
-      end
-      if (i > 0) begin
-        grant_upper[i] = grant_upper[i-1] | grant[i-1];
+  function [SLOT_W-1:0] slot_index;
+    input [SLOTS-1:0] hot;
+    integer k;
+    begin
+      slot_index = {SLOT_W{1'b0}};
+      for (k = 0; k < SLOTS; k = k + 1) begin
+        if (hot[k]) begin
+          slot_index = slot_index | k[SLOT_W-1:0];
+        end
       end
     end
-  end
+  endfunction
 
-  assign grant_behind = |(grant & head_behind);
+  // balanced tree, 20 bits in four fives
+  function [PORT_W-1:0] ones;
+    input [NUM-1:0] bits;
+    reg [2:0] five0;
+    reg [2:0] five1;
+    reg [2:0] five2;
+    reg [2:0] five3;
+    begin
+      five0 = {2'b00, bits[0]} + {2'b00, bits[1]} + {2'b00, bits[2]} + {2'b00, bits[3]} +
+          {2'b00, bits[4]};
+      five1 = {2'b00, bits[5]} + {2'b00, bits[6]} + {2'b00, bits[7]} + {2'b00, bits[8]} +
+          {2'b00, bits[9]};
+      five2 = {2'b00, bits[10]} + {2'b00, bits[11]} + {2'b00, bits[12]} + {2'b00, bits[13]} +
+          {2'b00, bits[14]};
+      five3 = {2'b00, bits[15]} + {2'b00, bits[16]} + {2'b00, bits[17]} + {2'b00, bits[18]} +
+          {2'b00, bits[19]};
+      ones = ({2'b00, five0} + {2'b00, five1}) + ({2'b00, five2} + {2'b00, five3});
+    end
+  endfunction
 
-  // the issue stage and the output queue hold at most OUT_DEPTH decrements
-  assign room = ({1'b0, out_used} + {{OUT_USED_W{1'b0}}, issue_valid_s1}) < {1'b0, OUT_FULL};
-  assign issue = room && (|head_valid);
-
-  // every head equal to the winner's leaves with it
+  // set decode, one group and one row per port
   generate
-    for (g = 0; g < NUM; g = g + 1) begin : g_pop
-      assign pop[g] = room && head_valid[g] && |(grant & same[g*NUM+:NUM]);
+    for (d = 0; d < NUM; d = d + 1) begin : g_port
+      wire [GROUP_W-1:0] drop_group;
+      wire [ SLOT_W-1:0] drop_slot;
+      wire [GROUP_W-1:0] done_group;
+      wire [ SLOT_W-1:0] done_slot;
+
+      assign drop_group = drop_handle[d*CELL_IDX_W+SLOT_W+:GROUP_W];
+      assign drop_slot  = drop_handle[d*CELL_IDX_W+:SLOT_W];
+      assign done_group = done_handle[d*CELL_IDX_W+SLOT_W+:GROUP_W];
+      assign done_slot  = done_handle[d*CELL_IDX_W+:SLOT_W];
+
+      for (g = 0; g < GROUPS; g = g + 1) begin : g_hit
+        assign drop_group_hit[d*GROUPS+g] = drop_valid[d] && (drop_group == g);
+        assign done_group_hit[d*GROUPS+g] = done_valid[d] && (done_group == g);
+      end
+
+      for (g = 0; g < SLOTS; g = g + 1) begin : g_slot
+        assign drop_slot_hot[d*SLOTS+g] = (drop_slot == g);
+        assign done_slot_hot[d*SLOTS+g] = (done_slot == g);
+      end
     end
   endgenerate
 
-  // requester slots
-  assign req_ready = ~spare_valid;
-  assign push = req_valid & ~spare_valid;
-  assign take = ~head_valid | pop;
+  // Pending table: one bit per egress and handle, set by the egress and
+  // cleared when the row is read. An egress decrements a handle once, so a
+  // bit is never set twice and the table cannot overflow.
+  generate
+    for (g = 0; g < GROUPS; g = g + 1) begin : g_group
+      reg [GROUP_BITS-1:0] bits;
+      reg [SLOTS-1:0] any;
+      reg [NUM-1:0] part;
+      reg [SLOT_W-1:0] turn;
+      wire [SLOTS-1:0] clear;
+      integer k;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head_valid   <= {NUM{1'b0}};
-      head_behind  <= {NUM{1'b0}};
-      spare_valid  <= {NUM{1'b0}};
-      spare_behind <= {NUM{1'b0}};
-    end else begin
-      for (i = 0; i < NUM; i = i + 1) begin
-        if (take[i]) begin
-          head_valid[i]   <= spare_valid[i] | push[i];
-          head_behind[i]  <= spare_valid[i] ? (spare_behind[i] | spare_issued[i]) : in_behind[i];
-          spare_valid[i]  <= 1'b0;
-          spare_behind[i] <= 1'b0;
+      assign clear = {SLOTS{read_valid_s3 & read_group_hot_s3[g]}} & read_hot_s3;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          bits <= {GROUP_BITS{1'b0}};
         end else begin
-          head_behind[i] <= head_behind[i] | head_issued[i];
-          if (push[i]) begin
-            spare_valid[i]  <= 1'b1;
-            spare_behind[i] <= in_behind[i];
-          end else begin
-            spare_behind[i] <= spare_behind[i] | spare_issued[i];
+          for (k = 0; k < NUM; k = k + 1) begin
+            if (read_group_hot_s3[g] || drop_group_hit[k*GROUPS+g] || done_group_hit[k*GROUPS+g]) begin
+              bits[k*SLOTS+:SLOTS] <= (bits[k*SLOTS+:SLOTS] & ~clear) |
+                  ({SLOTS{drop_group_hit[k*GROUPS+g]}} & drop_slot_hot[k*SLOTS+:SLOTS]) |
+                  ({SLOTS{done_group_hit[k*GROUPS+g]}} & done_slot_hot[k*SLOTS+:SLOTS]);
+            end
           end
         end
       end
-    end
-  end
 
-  always @(posedge clk) begin
-    for (i = 0; i < NUM; i = i + 1) begin
-      if (take[i]) begin
-        if (spare_valid[i]) begin
-          head_handle[i*CELL_IDX_W+:CELL_IDX_W] <= spare_handle[i*CELL_IDX_W+:CELL_IDX_W];
-        end else if (push[i]) begin
-          head_handle[i*CELL_IDX_W+:CELL_IDX_W] <= req_handle[i*CELL_IDX_W+:CELL_IDX_W];
+      always @* begin
+        any = {SLOTS{1'b0}};
+        for (k = 0; k < NUM; k = k + 1) begin
+          any = any | bits[k*SLOTS+:SLOTS];
         end
-      end else if (push[i]) begin
-        spare_handle[i*CELL_IDX_W+:CELL_IDX_W] <= req_handle[i*CELL_IDX_W+:CELL_IDX_W];
       end
-    end
-  end
 
-  // Only handles issued on time enter the history, so that a catch-up run
-  // does not push out the entries it still needs.
+      always @* begin
+        for (k = 0; k < NUM; k = k + 1) begin
+          part[k] = read_group_hot_s3[g] & (|(bits[k*SLOTS+:SLOTS] & read_hot_s3));
+        end
+      end
+
+      // next row of the group to look from
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          turn <= {SLOT_W{1'b0}};
+        end else if (read_valid_s3 && read_group_hot_s3[g]) begin
+          turn <= read_slot_s3;
+        end
+      end
+
+      assign slot_pending[g*SLOTS+:SLOTS] = any;
+      assign group_pending[g] = |any;
+      assign group_part[g*NUM+:NUM] = part;
+      assign group_turn[g*SLOT_W+:SLOT_W] = turn;
+    end
+  endgenerate
+
+  // credits for every stage and the output queue
+  assign in_flight = {{(OUT_USED_W - 1) {1'b0}}, view_valid_s1} +
+      {{(OUT_USED_W - 1) {1'b0}}, find_valid_s2} + {{(OUT_USED_W - 1) {1'b0}}, read_valid_s3} +
+      {{(OUT_USED_W - 1) {1'b0}}, merge_valid_s4} + {{(OUT_USED_W - 1) {1'b0}}, count_valid_s5};
+  assign room = (out_used + in_flight) < OUT_FULL;
+
+  // Pick: round robin over groups with pending rows. The mask follows the
+  // pick a cycle late to keep it off the arbiter's path, so a group is often
+  // picked twice in a row, which the find stage allows for.
+  assign group_above_next = view_valid_s1 ? groups_above(view_hot_s1) : group_above;
+  assign pick_upper = first_group(group_above_pending_q);
+  assign pick_hot = (|group_above_pending_q) ? pick_upper : first_group(group_pending_q);
+  assign pick = room && (|group_pending_q);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      behind_upper <= {NUM{1'b0}};
-      fresh_upper <= {NUM{1'b0}};
-      issue_valid_s1 <= 1'b0;
-      issue_pop_s1 <= {NUM{1'b0}};
-      hist_valid <= {HIST{1'b0}};
+      group_pending_q <= {GROUPS{1'b0}};
+      group_above <= {GROUPS{1'b0}};
+      group_above_pending_q <= {GROUPS{1'b0}};
+      view_valid_s1 <= 1'b0;
+      view_hot_s1 <= {GROUPS{1'b0}};
     end else begin
-      issue_valid_s1 <= issue;
-      issue_pop_s1   <= pop;
-      if (issue && grant_behind) begin
-        behind_upper <= grant_upper;
-      end
-      if (issue && !grant_behind) begin
-        fresh_upper <= grant_upper;
-        hist_valid  <= {hist_valid[HIST-2:0], 1'b1};
+      group_pending_q <= group_pending;
+      view_valid_s1 <= pick;
+      group_above <= group_above_next;
+      group_above_pending_q <= group_pending & group_above_next;
+      if (pick) begin
+        view_hot_s1 <= pick_hot;
       end
     end
   end
 
-  always @(posedge clk) begin
-    if (issue) begin
-      issue_handle_s1 <= grant_handle;
+  // view: the pending rows of the picked group
+  always @* begin
+    view_slots = {SLOTS{1'b0}};
+    view_turn  = {SLOT_W{1'b0}};
+    for (i = 0; i < GROUPS; i = i + 1) begin
+      if (view_hot_s1[i]) begin
+        view_slots = view_slots | slot_pending[i*SLOTS+:SLOTS];
+        view_turn  = view_turn | group_turn[i*SLOT_W+:SLOT_W];
+      end
     end
-    if (issue && !grant_behind) begin
-      hist_handle <= {hist_handle[(HIST-1)*CELL_IDX_W-1:0], grant_handle};
+    view_upper = slots_above(view_turn);
+  end
+
+  // Rows already taken but not yet cleared in the view are skipped: the one
+  // in the read stage now, and the one that the find stage takes now.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      find_valid_s2 <= 1'b0;
+      find_group_s2 <= {GROUP_W{1'b0}};
+      find_group_hot_s2 <= {GROUPS{1'b0}};
+      find_slots_s2 <= {SLOTS{1'b0}};
+      find_upper_s2 <= {SLOTS{1'b0}};
+      find_skip_s2 <= {SLOTS{1'b0}};
+      find_after_read_s2 <= 1'b0;
+    end else begin
+      find_valid_s2 <= view_valid_s1;
+      find_group_s2 <= group_index(view_hot_s1);
+      find_group_hot_s2 <= view_hot_s1;
+      find_slots_s2 <= view_slots;
+      find_upper_s2 <= view_upper;
+      find_skip_s2 <= (read_valid_s3 && |(read_group_hot_s3 & view_hot_s1)) ? read_hot_s3 :
+          {SLOTS{1'b0}};
+      find_after_read_s2 <= find_valid_s2 && |(find_group_hot_s2 & view_hot_s1);
     end
   end
 
-  assign issue_count_s1 = ones(issue_pop_s1);
+  // find: the next pending row after the group's last one
+  assign find_free = find_slots_s2 & ~find_skip_s2 &
+      ~({SLOTS{find_after_read_s2 & read_valid_s3}} & read_hot_s3);
+  assign find_above = first_slot(find_free & find_upper_s2);
+  assign find_hot = (|(find_free & find_upper_s2)) ? find_above : first_slot(find_free);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_s3 <= 1'b0;
+      read_group_s3 <= {GROUP_W{1'b0}};
+      read_group_hot_s3 <= {GROUPS{1'b0}};
+      read_hot_s3 <= {SLOTS{1'b0}};
+    end else begin
+      read_valid_s3 <= find_valid_s2 && (|find_free);
+      read_group_s3 <= find_group_s2;
+      read_group_hot_s3 <= find_group_hot_s2;
+      read_hot_s3 <= find_hot;
+    end
+  end
+
+  assign read_slot_s3 = slot_index(read_hot_s3);
+
+  // merge: the read row from its group, then its count
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      merge_valid_s4  <= 1'b0;
+      merge_handle_s4 <= {CELL_IDX_W{1'b0}};
+      merge_part_s4   <= {(GROUPS * NUM) {1'b0}};
+      count_valid_s5  <= 1'b0;
+      count_handle_s5 <= {CELL_IDX_W{1'b0}};
+      count_bits_s5   <= {NUM{1'b0}};
+    end else begin
+      merge_valid_s4  <= read_valid_s3;
+      merge_handle_s4 <= {read_group_s3, read_slot_s3};
+      merge_part_s4   <= group_part;
+      count_valid_s5  <= merge_valid_s4;
+      count_handle_s5 <= merge_handle_s4;
+      count_bits_s5   <= merge_bits_s4;
+    end
+  end
+
+  always @* begin
+    merge_bits_s4 = {NUM{1'b0}};
+    for (i = 0; i < GROUPS; i = i + 1) begin
+      merge_bits_s4 = merge_bits_s4 | merge_part_s4[i*NUM+:NUM];
+    end
+  end
+
+  assign count_ones_s5 = ones(count_bits_s5);
+  assign out_push = count_valid_s5 && (count_bits_s5 != {NUM{1'b0}});
 
   // output queue
   assign out_pop = out_valid & out_ready;
@@ -281,21 +416,21 @@ module cvy_egr_decmerge (
       out_rd_ptr <= {OUT_PTR_W{1'b0}};
       out_used   <= {OUT_USED_W{1'b0}};
     end else begin
-      if (issue_valid_s1) begin
+      if (out_push) begin
         out_wr_ptr <= out_wr_ptr + 1'b1;
       end
       if (out_pop) begin
         out_rd_ptr <= out_rd_ptr + 1'b1;
       end
-      out_used <= out_used + {{(OUT_USED_W - 1) {1'b0}}, issue_valid_s1} -
+      out_used <= out_used + {{(OUT_USED_W - 1) {1'b0}}, out_push} -
           {{(OUT_USED_W - 1) {1'b0}}, out_pop};
     end
   end
 
   always @(posedge clk) begin
-    if (issue_valid_s1) begin
-      out_fifo_handle[out_wr_ptr*CELL_IDX_W+:CELL_IDX_W] <= issue_handle_s1;
-      out_fifo_count[out_wr_ptr*PORT_W+:PORT_W] <= issue_count_s1;
+    if (out_push) begin
+      out_fifo_handle[out_wr_ptr*CELL_IDX_W+:CELL_IDX_W] <= count_handle_s5;
+      out_fifo_count[out_wr_ptr*PORT_W+:PORT_W] <= count_ones_s5;
     end
   end
 

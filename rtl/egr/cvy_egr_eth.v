@@ -34,7 +34,6 @@ module cvy_egr_eth (
     desc_rsp_valid,
     desc_rsp_data,
     ref_dec_valid,
-    ref_dec_ready,
     ref_dec_handle,
     drop_valid,
     sent_valid,
@@ -115,7 +114,6 @@ module cvy_egr_eth (
   input wire desc_rsp_valid;
   input wire [DESC_W-1:0] desc_rsp_data;
   output wire ref_dec_valid;
-  input wire ref_dec_ready;
   output wire [CELL_IDX_W-1:0] ref_dec_handle;
   output wire drop_valid;
   output wire sent_valid;
@@ -666,7 +664,6 @@ module cvy_egr_eth (
       .hnd_data(hnd_data),
       .hnd_pop(hnd_pop),
       .ref_dec_valid(ref_dec_valid),
-      .ref_dec_ready(ref_dec_ready),
       .ref_dec_handle(ref_dec_handle),
       .drop_valid(drop_valid)
   );

@@ -4,7 +4,6 @@ module cvy_egr_eth_chk (
     enq_valid_s1,
     enq_handle,
     ref_dec_valid,
-    ref_dec_ready,
     ref_dec_handle,
     sent_valid,
     drop_valid
@@ -17,7 +16,6 @@ module cvy_egr_eth_chk (
   input logic enq_valid_s1;
   input logic [CELL_IDX_W-1:0] enq_handle;
   input logic ref_dec_valid;
-  input logic ref_dec_ready;
   input logic [CELL_IDX_W-1:0] ref_dec_handle;
   input logic sent_valid;
   input logic drop_valid;
@@ -26,7 +24,7 @@ module cvy_egr_eth_chk (
   logic [NUM_CELL-1:0] owed;
   logic dec_hs;
 
-  assign dec_hs = ref_dec_valid && ref_dec_ready;
+  assign dec_hs = ref_dec_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -64,7 +62,6 @@ bind cvy_egr_eth cvy_egr_eth_chk u_eth_chk (
     .enq_valid_s1(enq_valid_s1),
     .enq_handle(enq_handle),
     .ref_dec_valid(ref_dec_valid),
-    .ref_dec_ready(ref_dec_ready),
     .ref_dec_handle(ref_dec_handle),
     .sent_valid(sent_valid),
     .drop_valid(drop_valid)

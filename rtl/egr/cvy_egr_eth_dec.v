@@ -14,7 +14,6 @@ module cvy_egr_eth_dec (
     hnd_data,
     hnd_pop,
     ref_dec_valid,
-    ref_dec_ready,
     ref_dec_handle,
     drop_valid
 );
@@ -42,7 +41,6 @@ module cvy_egr_eth_dec (
   input wire [CELL_IDX_W-1:0] hnd_data;
   output wire hnd_pop;
   output reg ref_dec_valid;
-  input wire ref_dec_ready;
   output reg [CELL_IDX_W-1:0] ref_dec_handle;
   output reg drop_valid;
 
@@ -51,15 +49,15 @@ module cvy_egr_eth_dec (
 
   wire drop_head_valid;
   wire [CELL_IDX_W-1:0] drop_head;
-  wire [DROP_CNT_W-1:0] unused_drop_count;
+  wire [DROP_CNT_W-1:0] drop_count;
   wire unused_drop_full;
-  wire load;
   wire take_drop;
   wire take_walk;
   wire take_sent;
   wire frame_done;
 
-  // transmit drops at enqueue cannot wait
+  // The pending table takes one decrement in every cycle and drops go first,
+  // so this queue holds at most the drops of the fifo's read latency.
   cvy_egr_eth_fifo #(
       .DEPTH(DROP_DEPTH),
       .WIDTH(CELL_IDX_W)
@@ -71,14 +69,13 @@ module cvy_egr_eth_dec (
       .pop(take_drop),
       .head_valid(drop_head_valid),
       .head_data(drop_head),
-      .count(unused_drop_count),
+      .count(drop_count),
       .full(unused_drop_full)
   );
 
-  assign load = !ref_dec_valid || ref_dec_ready;
-  assign take_drop = load && drop_head_valid;
-  assign take_walk = load && !drop_head_valid && walk_valid;
-  assign take_sent = load && !drop_head_valid && !walk_valid &&
+  assign take_drop = drop_head_valid;
+  assign take_walk = !drop_head_valid && walk_valid;
+  assign take_sent = !drop_head_valid && !walk_valid &&
       (sent_count != {SENT_W{1'b0}}) && ndec_valid && hnd_valid;
   assign frame_done = take_sent && ((issued + 1'b1) == ndec_data);
 
@@ -111,7 +108,7 @@ module cvy_egr_eth_dec (
       end else if (take_sent) begin
         ref_dec_valid  <= 1'b1;
         ref_dec_handle <= hnd_data;
-      end else if (ref_dec_ready) begin
+      end else begin
         ref_dec_valid <= 1'b0;
       end
 

@@ -1,9 +1,11 @@
-module cvy_egr_eth_dec_chk (
+module cvy_egr_eth_dec_chk #(
+    parameter DROP_DEPTH = 16,
+    parameter DROP_CNT_W = 5
+) (
     clk,
     rst_n,
-    ref_dec_valid,
-    ref_dec_ready,
-    ref_dec_handle,
+    drop_push,
+    drop_count,
     take_drop,
     take_walk,
     take_sent,
@@ -16,9 +18,8 @@ module cvy_egr_eth_dec_chk (
 
   input logic clk;
   input logic rst_n;
-  input logic ref_dec_valid;
-  input logic ref_dec_ready;
-  input logic [CELL_IDX_W-1:0] ref_dec_handle;
+  input logic drop_push;
+  input logic [DROP_CNT_W-1:0] drop_count;
   input logic take_drop;
   input logic take_walk;
   input logic take_sent;
@@ -26,11 +27,12 @@ module cvy_egr_eth_dec_chk (
   input logic [5:0] sent_count;
   input logic drop_valid;
 
-  a_dec_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ref_dec_valid && !ref_dec_ready |=> ref_dec_valid && $stable(
-      ref_dec_handle
-  ));
+  // drops go out as fast as they come, so the drop queue stays nearly empty
+  a_drop_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_push |-> drop_count < DROP_DEPTH || take_drop);
+
+  a_drop_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_count <= 3);
 
   a_one_source :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({take_drop, take_walk, take_sent}));
@@ -46,12 +48,14 @@ module cvy_egr_eth_dec_chk (
 
 endmodule
 
-bind cvy_egr_eth_dec cvy_egr_eth_dec_chk u_dec_chk (
+bind cvy_egr_eth_dec cvy_egr_eth_dec_chk #(
+    .DROP_DEPTH(DROP_DEPTH),
+    .DROP_CNT_W(DROP_CNT_W)
+) u_dec_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .ref_dec_valid(ref_dec_valid),
-    .ref_dec_ready(ref_dec_ready),
-    .ref_dec_handle(ref_dec_handle),
+    .drop_push(drop_push),
+    .drop_count(drop_count),
     .take_drop(take_drop),
     .take_walk(take_walk),
     .take_sent(take_sent),

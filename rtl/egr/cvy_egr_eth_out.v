@@ -57,9 +57,22 @@ module cvy_egr_eth_out (
   reg [GAIN_W-1:0] gain;
   reg signed [CREDIT_W-1:0] credit;
 
+  // Two-entry output register, so that tready only reaches flops. A beat
+  // leaves the pacing logic when the spare entry is free.
+  localparam OUT_W = BEAT_W + KEEP_W + 2;
+
+  reg head_valid;
+  reg [OUT_W-1:0] head_data;
+  reg spare_valid;
+  reg [OUT_W-1:0] spare_data;
+  wire head_free;
+
   wire [SPEED_W-1:0] speed;
   wire line_free;
   wire frame_ok;
+  wire beat_ready;
+  wire src_valid;
+  wire [OUT_W-1:0] src_data;
   wire handshake;
   wire start;
   wire reset_out;
@@ -71,13 +84,12 @@ module cvy_egr_eth_out (
   assign frame_ok = beat_valid && (!beat_first || (cost_valid && line_free));
 
   assign reset_out = running && reset_beat;
-  assign tx_tvalid = reset_out || (!reset_beat && frame_ok);
-  assign tx_tdata = reset_beat ? {BEAT_W{1'b0}} : beat_data;
-  assign tx_tkeep = reset_beat ? RESET_KEEP : beat_keep;
-  assign tx_tlast = reset_beat || beat_last;
-  assign tx_tuser = reset_beat;
+  assign src_valid = reset_out || (!reset_beat && frame_ok);
+  assign src_data = reset_beat ? {1'b1, 1'b1, RESET_KEEP, {BEAT_W{1'b0}}} :
+      {1'b0, beat_last, beat_keep, beat_data};
 
-  assign handshake = tx_tvalid && tx_tready;
+  assign beat_ready = !spare_valid;
+  assign handshake = src_valid && beat_ready;
   assign beat_pop = handshake && !reset_beat;
   assign start = beat_pop && beat_first;
   assign cost_pop = start;
@@ -108,5 +120,38 @@ module cvy_egr_eth_out (
       sent <= beat_pop && beat_last;
     end
   end
+
+  // output register
+  assign head_free = !head_valid || tx_tready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid  <= 1'b0;
+      spare_valid <= 1'b0;
+    end else if (head_free) begin
+      head_valid  <= spare_valid || handshake;
+      spare_valid <= 1'b0;
+    end else if (handshake) begin
+      spare_valid <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (head_free) begin
+      if (spare_valid) begin
+        head_data <= spare_data;
+      end else if (handshake) begin
+        head_data <= src_data;
+      end
+    end else if (handshake) begin
+      spare_data <= src_data;
+    end
+  end
+
+  assign tx_tvalid = head_valid;
+  assign tx_tdata  = head_data[BEAT_W-1:0];
+  assign tx_tkeep  = head_data[BEAT_W+:KEEP_W];
+  assign tx_tlast  = head_data[BEAT_W+KEEP_W];
+  assign tx_tuser  = head_data[BEAT_W+KEEP_W+1];
 
 endmodule

@@ -12,7 +12,8 @@ module cvy_egr_eth_out_chk (
     line_free,
     beat_valid,
     beat_first,
-    cost_valid
+    cost_valid,
+    src_valid
 );
 
   `include "cvy_defs.vh"
@@ -31,6 +32,7 @@ module cvy_egr_eth_out_chk (
   input logic beat_valid;
   input logic beat_first;
   input logic cost_valid;
+  input logic src_valid;
 
   // AXI4-Stream: no retraction, nothing changes while stalled
   a_valid_held :
@@ -64,9 +66,22 @@ module cvy_egr_eth_out_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       tx_tvalid && tx_tlast |-> tx_tkeep != 8'h00 && ((tx_tkeep & (tx_tkeep + 8'h01)) == 8'h00));
 
-  // the error flag marks only the beat after reset
-  a_user_reset_only :
-  assert property (@(posedge clk) disable iff (!rst_n) tx_tvalid && tx_tuser |-> reset_beat);
+  // the error flag marks only the one beat after reset
+  logic user_sent;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      user_sent <= 1'b0;
+    end else if (tx_tvalid && tx_tready && tx_tuser) begin
+      user_sent <= 1'b1;
+    end
+  end
+
+  a_user_once :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_tvalid && tx_tuser |-> !user_sent);
+
+  a_user_single_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_tvalid && tx_tuser |-> tx_tlast);
 
   // a frame starts only on a free line and with its cost known
   a_start_paced :
@@ -74,7 +89,7 @@ module cvy_egr_eth_out_chk (
 
   a_first_waits :
   assert property (@(posedge clk) disable iff (!rst_n)
-      beat_valid && beat_first && !line_free && !reset_beat |-> !tx_tvalid);
+      beat_valid && beat_first && !line_free && !reset_beat |-> !src_valid);
 
 endmodule
 
@@ -92,5 +107,6 @@ bind cvy_egr_eth_out cvy_egr_eth_out_chk u_out_chk (
     .line_free(line_free),
     .beat_valid(beat_valid),
     .beat_first(beat_first),
-    .cost_valid(cost_valid)
+    .cost_valid(cost_valid),
+    .src_valid(src_valid)
 );

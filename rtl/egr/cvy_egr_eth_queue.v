@@ -28,6 +28,8 @@ module cvy_egr_eth_queue (
   localparam CNT_W = SLOT_W + 1;
   localparam SLOT_DATA_W = CELL_IDX_W + LEN_W + VLAN_OP_W + VID_W + PCP_W;
   localparam [CNT_W-1:0] DEPTH_CNT = ETHQ_DEPTH;
+  localparam [CNT_W-1:0] COUNT_TWO = 2;
+  localparam [SLOT_W-1:0] TAIL_TWO = 2;
 
   input wire clk;
   input wire rst_n;
@@ -67,6 +69,14 @@ module cvy_egr_eth_queue (
   wire tok_ok;
   wire [SLOT_W-1:0] tok_slot;
   wire pop_s0;
+  reg [NUM_CLASS-1:0] enq_hit;
+  reg [NUM_CLASS-1:0] pop_hit;
+  reg [CNT_W-1:0] count_next[0:NUM_CLASS-1];
+  reg [SLOT_W-1:0] tail_next[0:NUM_CLASS-1];
+  reg [CNT_W-1:0] count_none[0:NUM_CLASS-1];
+  reg [CNT_W-1:0] count_pop[0:NUM_CLASS-1];
+  reg [CNT_W-1:0] count_tok[0:NUM_CLASS-1];
+  reg [NUM_CLASS-1:0] tok_take;
   wire [SLOT_DATA_W-1:0] ram_rd_data;
   integer c;
 
@@ -92,6 +102,33 @@ module cvy_egr_eth_queue (
   end
 
   assign pop_s0 = any_ready && !read_s1 && (!job_valid || job_ready);
+
+  // per class, so that no count is selected by a class on the way
+  always @* begin
+    for (c = 0; c < NUM_CLASS; c = c + 1) begin
+      enq_hit[c] = enq_valid && (enq_class == c[ETH_CLASS_W-1:0]) && (count[c] != DEPTH_CNT);
+      tok_take[c] = tok_valid && (tok_class == c[ETH_CLASS_W-1:0]) &&
+          (enq_hit[c] ? (count[c] < (DEPTH_CNT - 1'b1)) : (count[c] != DEPTH_CNT));
+      pop_hit[c] = pop_s0 && (pop_class == c[ETH_CLASS_W-1:0]);
+    end
+  end
+
+  // The sums are formed from the flops and picked last by the packer's token
+  // and the pop, which arrive late.
+  always @* begin
+    for (c = 0; c < NUM_CLASS; c = c + 1) begin
+      count_none[c] = enq_hit[c] ? count[c] + 1'b1 : count[c];
+      count_pop[c]  = enq_hit[c] ? count[c] : count[c] - 1'b1;
+      count_tok[c]  = enq_hit[c] ? count[c] + COUNT_TWO : count[c] + 1'b1;
+      if (tok_take[c]) begin
+        count_next[c] = pop_hit[c] ? count_none[c] : count_tok[c];
+        tail_next[c]  = enq_hit[c] ? tail[c] + TAIL_TWO : tail[c] + 1'b1;
+      end else begin
+        count_next[c] = pop_hit[c] ? count_pop[c] : count_none[c];
+        tail_next[c]  = enq_hit[c] ? tail[c] + 1'b1 : tail[c];
+      end
+    end
+  end
 
   cvy_ram_tp #(
       .DEPTH(NUM_CLASS * ETHQ_DEPTH),
@@ -120,14 +157,9 @@ module cvy_egr_eth_queue (
       job_tunnel <= 1'b0;
     end else begin
       for (c = 0; c < NUM_CLASS; c = c + 1) begin
-        count[c] <= count[c] +
-            {{(CNT_W - 1) {1'b0}}, enq_ok && (enq_class == c[ETH_CLASS_W-1:0])} +
-            {{(CNT_W - 1) {1'b0}}, tok_ok && (tok_class == c[ETH_CLASS_W-1:0])} -
-            {{(CNT_W - 1) {1'b0}}, pop_s0 && (pop_class == c[ETH_CLASS_W-1:0])};
-        tail[c] <= tail[c] +
-            {{(SLOT_W - 1) {1'b0}}, enq_ok && (enq_class == c[ETH_CLASS_W-1:0])} +
-            {{(SLOT_W - 1) {1'b0}}, tok_ok && (tok_class == c[ETH_CLASS_W-1:0])};
-        if (pop_s0 && (pop_class == c[ETH_CLASS_W-1:0])) begin
+        count[c] <= count_next[c];
+        tail[c]  <= tail_next[c];
+        if (pop_hit[c]) begin
           head[c] <= head[c] + 1'b1;
         end
       end

@@ -67,7 +67,6 @@ class EgrCanBench:
         self.sent_pulses = 0
         self.decrements = 0
         self.can_ready = 0.5
-        self.dec_ready = 0.9
         self.desc_port = Responder(self.rng, 0.5, (1, 20))
         self.rd_port = Responder(self.rng, 0.5, (1, 20))
         self.desc_open = False
@@ -87,7 +86,6 @@ class EgrCanBench:
         dut.rd_rsp_valid.value = 0
         dut.rd_rsp_data.value = 0
         dut.rd_rsp_next.value = 0
-        dut.ref_dec_ready.value = 0
         dut.can_tx_ready.value = 0
 
     async def start(self):
@@ -184,11 +182,11 @@ class EgrCanBench:
         dut.rd_rsp_data.value = response[0] if response is not None else 0
         dut.rd_rsp_next.value = response[1] if response is not None else 0
 
-        # reference decrements
-        dec_ready = int(self.rng.random() < self.dec_ready)
-        if dec_ready and self.get("ref_dec_valid"):
-            self.note_decrement(self.get("ref_dec_handle"))
-        dut.ref_dec_ready.value = dec_ready
+        # reference decrements, a drop and a sent frame can come together
+        if self.get("drop_dec_valid"):
+            self.note_decrement(self.get("drop_dec_handle"), "dropped")
+        if self.get("done_dec_valid"):
+            self.note_decrement(self.get("done_dec_handle"), "sent")
 
         # CAN controller
         can_ready = int(self.rng.random() < self.can_ready)
@@ -216,12 +214,13 @@ class EgrCanBench:
         frame.pop_cycle = cycle
         self.pops.append(frame)
 
-    def note_decrement(self, handle):
+    def note_decrement(self, handle, port):
         frame = self.live.get(handle)
         assert frame is not None, f"decrement of handle {handle}, not enqueued"
         frame.decrements += 1
         self.decrements += 1
-        if frame.pop_cycle is None:
+        if port == "dropped":
+            assert frame.pop_cycle is None, f"frame {frame.seq} taken from the queue and dropped"
             frame.outcome = "dropped"
         else:
             assert frame.outcome == "sent", f"frame {frame.seq} decremented before it was sent"
@@ -283,7 +282,8 @@ class EgrCanBench:
             and not self.desc_port.pending
             and not self.rd_port.pending
             and not self.get("can_tx_valid")
-            and not self.get("ref_dec_valid")
+            and not self.get("drop_dec_valid")
+            and not self.get("done_dec_valid")
         )
 
     async def wait_quiet(self, limit=200000):
@@ -421,9 +421,6 @@ async def test_random_traffic(dut):
         bench.desc_port.latency = (1, rng.choice([2, 10, 40]))
         bench.rd_port.latency = (1, rng.choice([2, 10, 40]))
         burst = rng.random() < 0.4
-        # drops of a burst can come every cycle, so the decrement port must
-        # keep up with them then
-        bench.dec_ready = rng.choice([0.9, 1.0] if burst else [0.3, 0.6, 1.0])
         for _ in range(rng.randint(10, 50) if burst else rng.randint(5, 25)):
             bench.new_frame(id_pool=pool)
             bench.enq_gap = 0 if burst else rng.randint(0, 60)

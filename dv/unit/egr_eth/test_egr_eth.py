@@ -666,6 +666,21 @@ async def test_eth_random(dut):
 
 
 @cocotb.test()
+async def test_short_frames(dut):
+    """Frames of 40 to 59 bytes leave padded to 60 after every VLAN operation, an inserted tag included."""
+    env = Env(dut, "short")
+    await env.start()
+    rng = env.rng
+    for k in range(64):
+        data = env.random_eth(length=rng.randint(40, 59), tag=rng.choice(["none", "c"]))
+        env.add_eth(rng.randrange(NUM_ETH), data, vlan_op=rng.randrange(4), vid=rng.getrandbits(12),
+                    pcp=rng.getrandbits(3), eth_class=rng.randrange(4), not_before=k * 20)
+    await env.settle()
+    errors, _ = env.check()
+    report(errors)
+
+
+@cocotb.test()
 async def test_multi_dest(dut):
     """One stored frame sent to every Ethernet port is decremented once per port."""
     env = Env(dut, "multi")
@@ -1059,7 +1074,9 @@ async def test_pacing_vlan(dut):
     report(errors)
 
 
-async def overload_run(dut, name, eth_delay):
+async def overload_run(dut, name, delay, total=6000, min_ratio=4):
+    """Feed a PDU a cycle to every bus and port while all are stalled; egress e
+    sees each PDU delay(e) cycles after the first."""
     env = Env(dut, name)
     env.default_config()
     env.cfg["flush_ns"] = 100000
@@ -1072,8 +1089,6 @@ async def overload_run(dut, name, eth_delay):
         env.sinks[p].pause = True
     await ClockCycles(dut.clk, 20)
 
-    total = 6000
-
     async def feed():
         for k in range(total):
             await RisingEdge(dut.clk)
@@ -1083,16 +1098,22 @@ async def overload_run(dut, name, eth_delay):
             pdu["id"] = 0x1000000 + k
             record = env.add_pdu(None, pdu=pdu)
             for bus in range(NUM_CAN):
-                env.add_can(bus, record, not_before=env.cycle + 1)
+                env.add_can(bus, record, not_before=env.cycle + 1 + delay(bus))
             for p in range(NUM_ETH):
                 env.ref[record["handle"]] += 1
                 entry = model.enq_word(record["handle"], model.KIND_PDU, len(record["data"]),
                                        ide=record["ide"], ident=record["id"])
                 env.exp_pdu[p].append(record)
-                env.enqueue(16 + p, entry, env.cycle + 1 + eth_delay)
+                env.enqueue(16 + p, entry, env.cycle + 1 + delay(16 + p))
 
     await feed()
-    await ClockCycles(dut.clk, 200)
+    while env.pending():
+        await ClockCycles(dut.clk, 10)
+    # the decrements behind the last drops still leave at one handle a cycle
+    last = -1
+    while env.decs != last:
+        last = env.decs
+        await ClockCycles(dut.clk, 200)
     errors = list(env.errors)
     stream_decs = env.decs
     stream_total = env.dec_total
@@ -1115,7 +1136,7 @@ async def overload_run(dut, name, eth_delay):
         errors.append(f"{NUM_CELL - len(env.free)} cells not returned")
     if env.dec_total != NUM_PORT * total:
         errors.append(f"{env.dec_total} references returned, {NUM_PORT * total} taken")
-    if stream_decs * 4 > stream_total:
+    if stream_decs * min_ratio > stream_total:
         errors.append(f"{stream_decs} decrements returned {stream_total} references: drops were not merged")
     histogram = {c: n for c, n in enumerate(env.dec_counts) if n}
     cocotb.log.info(f"decrements during the overload {stream_decs} for {stream_total} references, "
@@ -1126,10 +1147,19 @@ async def overload_run(dut, name, eth_delay):
 @cocotb.test()
 async def test_overload_multicast(dut):
     """A PDU a cycle to every bus and port, all stalled: drops merge and no decrement is lost."""
-    await overload_run(dut, "overload", 0)
+    await overload_run(dut, "overload", lambda egress: 0)
 
 
 @cocotb.test()
 async def test_overload_skewed(dut):
     """As above, with the Ethernet copies three cycles behind: the late ports catch up and merge."""
-    await overload_run(dut, "skewed", 3)
+    await overload_run(dut, "skewed", lambda egress: 3 if egress >= 16 else 0)
+
+
+@cocotb.test()
+async def test_overload_staggered(dut):
+    """Every egress at its own random lag of up to 600 cycles, so no two see the same PDU
+    in one cycle and every cycle brings 20 drops of 20 different handles."""
+    lags = random.Random(seed() + 77).sample(range(0, 601, 3), NUM_PORT)
+    cocotb.log.info(f"lags per egress {lags}")
+    await overload_run(dut, "staggered", lambda egress: lags[egress], total=8000, min_ratio=2)
