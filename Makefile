@@ -386,7 +386,7 @@ coverage: venv-ready
 # formal proofs: each SymbiYosys task runs in its own folder under
 # build/formal, and any status but a pass fails the target
 
-FORMAL_RUNS := sta_state sta_commit.order sta_commit.wrap sta_commit.full sta_commit.watch \
+FORMAL_RUNS := sta_state sta_count sta_commit.order sta_commit.wrap sta_commit.full sta_commit.watch \
 	rel_release.safety rel_release.lost rel_release.unit rel_release.reach
 FORMAL_TIMEOUT ?= 600
 
@@ -409,7 +409,7 @@ formal:
 
 run-formal-%:
 	@$(call require,formal/$(call formal_file,$*).sby rtl/include rtl/lib/lib.f)
-	@rm -rf $(call formal_dir,$*)
+	@rm -rf $(call formal_dir,$*) && mkdir -p $(BUILD)/formal
 	@echo "formal $*: started"
 	@timeout $(FORMAL_TIMEOUT) sby -f -d $(call formal_dir,$*) formal/$(call formal_file,$*).sby \
 	  $(call formal_task,$*) > $(call formal_dir,$*).log 2>&1 || true

@@ -41,8 +41,10 @@ First review
        secured PDUs behind its frame's end and overflows the reorder queue.
      - B
      - Speculative freshness reference with a commit-time check and replay.
-     - protocol pipeline model (``make model``); top-level MAC tests
-       planned
+     - protocol pipeline model (``make model``); order and state unit
+       ``test_mac_same_route_frame``; top
+       ``test_mac_stream.test_tunnel_line_rate`` and
+       ``test_mac.test_back_to_back_after_bad_mac``
    * - A UDP tunnel frame packed to 1,500 bytes of tunnel payload exceeds
        the MTU.
      - B
@@ -114,8 +116,8 @@ Second review
      - A candidate that already fails its window is never used as a
        prediction, and a MAC failure re-predicts the younger PDUs of its
        route at once.
-     - protocol pipeline model (``make model``); duplicate-PDU test
-       planned
+     - protocol pipeline model (``make model``); top
+       ``test_mac_stream.test_duplicate_in_stream``
    * - Two ways of 2,048 one-entry rows cannot hold 4,096 routes, since two
        hash choices with one entry per row fill to about half.
      - B
@@ -179,3 +181,78 @@ review rows are.
      - Set counts and decrement sums live in separate RAMs, so both proceed
        in every cycle.
      - buffer unit ``test_commit_burst_decrements``; top ``test_tunnels``
+   * - Tunnel frames multicast to many full CAN queues reach them at
+       different times, so the heads of the drop queues name different
+       handles. The merge serves one handle per cycle, a 128-entry drop
+       queue overflows, and stale handles are decremented.
+     - A
+     - Decrements wait in a table of one bit per handle and destination,
+       which a destination can never set twice. A drain sends one handle's
+       bits per cycle as one count, so no queue of decrements is left to
+       overflow.
+     - egress unit ``test_overload_staggered``; top ``test_tunnels`` at
+       seeds 6, 9, 12, 15, 17 and 18
+
+Release calendar rework
+-----------------------
+
+The release calendar was rebuilt around four source groups, and the new
+design was reviewed once more by a reviewer who had only the requirements
+and the design note. The first three rows are the faults of the earlier
+calendar that caused the rework, the last three those of the review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 5 35 25
+
+   * - failing case
+     - sev
+     - fix
+     - covered by
+   * - A class-1 frame is moved 280 ns after its end. A class-0 tunnel PDU
+       ending 50 ns later is decided 300 ns after that, lands behind the
+       class-1 entry at the same CAN egress and leaves 30 cycles late.
+     - B
+     - The mover takes no entry more than 128 ns before it is due, and the
+       specification requires a decision 150 ns before the due time, which
+       the 192-cycle decision bound leaves for the shortest delay.
+     - release unit ``test_late_decision``; top
+       ``test_release_cases.test_window_against_decision``
+   * - Four ports end 32-PDU tunnel frames together on class-0 routes, 8
+       per CAN bus, and the mover's one new due time every 8 cycles
+       releases the later ones late.
+     - B
+     - One mover per source group, each moving one entry per cycle, and a
+       release FIFO per egress and group chosen by due key.
+     - release unit ``test_burst_due_together``; top
+       ``test_release_cases.test_burst_release``
+   * - Frames held at a time step leave one every six cycles.
+     - B
+     - Each group drains its older-epoch entries at one per cycle, and a
+       new-epoch entry due within 48 ns goes first.
+     - release unit ``test_step_flush``; top ``test_time_step``
+   * - The mover takes the only entry of a FIFO while an arrival for that
+       FIFO becomes its head, and a head load from the moved entry's stale
+       link then overwrites the arrival, losing it and freeing an entry
+       twice.
+     - A
+     - No fix needed: the mover reads a link only while the FIFO holds at
+       least two entries, so no head is loaded from a tail's link. The
+       checkers now assert that every head names an entry in use.
+     - release unit ``test_take_recycled``
+   * - A thousand held entries due at one CAN bus occupy its egress for
+       about 1,000 cycles while 257 immediate outcomes for that bus arrive,
+       and the 256-entry hold queue overflows.
+     - A
+     - At 254 waiting entries the hold queue takes the egress ahead of the
+       held heads, so it never overflows. Held entries at that egress are
+       then late, and the specification states the limit.
+     - release unit ``test_hold_full``
+   * - Three 32-PDU frames of one port on three classes fall due together,
+       and one mover per group moves the third frame 23 cycles late.
+     - B
+     - No redesign. The specification limits a source group to about 60
+       entries due within 128 ns, and each entry beyond it is about one
+       cycle late.
+     - release unit ``test_one_source_due_together`` (measured and
+       checked against the stated limit)

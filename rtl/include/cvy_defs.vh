@@ -168,8 +168,6 @@ localparam ENQ_SRC_LSB = 73;
 // egress queues
 localparam CANQ_DEPTH = 32;
 localparam ETHQ_DEPTH = 32;
-localparam CAN_DROP_DEPTH = 128;
-localparam CAN_DROP_PTR_W = 7;
 localparam NUM_CLASS = 4;
 localparam TUN_MAX_PDUS = 32;
 localparam TUN_MAX_PAYLOAD = 1500;
