@@ -9,5 +9,3 @@ lint_off -rule UNUSEDPARAM -file "*rtl/include/*.vh" -match "*"
 lint_off -rule SYNCASYNCNET -file "*rtl/*" -match "*'rst_n'"
 lint_off -rule SYNCASYNCNET -file "*rtl/lib/cvy_sync_reset.v" -match "*.u_sync_reset.sync_n'"
 
-// the time fraction is a specified input, stamps and rates use whole nanoseconds
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cvy_top.v" -match "*'time_frac'"

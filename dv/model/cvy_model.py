@@ -164,9 +164,9 @@ def key_value_reg(word):
     return REG_KEY_VALUE0 + 4 * word
 
 
-def rate_time(ns):
+def rate_time(ns, frac=0):
     """A time stamp in the route state's form: 48 bits of ns, 16 of fraction."""
-    return (ns << 16) & TIME_MASK
+    return ((ns << 16) | frac) & TIME_MASK
 
 
 def signed64(value):
@@ -290,6 +290,7 @@ class Outcome:
     frame: bytes = None
     pdu: object = None
     start: int = None
+    start_frac: int = 0
     end: int = None
     epoch: int = 0
     accepted_ns: int = None
@@ -584,14 +585,15 @@ class CvyModel:
                         length=len(pdu.data), pdu=pdu)
                 for pdu in parse.pdus]
 
-    def eth_commit(self, outcomes, start=None, end=None, epoch=None, accepted_ns=None):
+    def eth_commit(self, outcomes, start=None, end=None, epoch=None, accepted_ns=None, start_frac=0):
         for outcome in outcomes:
             self._stamp(outcome, start, end, epoch, accepted_ns)
+            outcome.start_frac = start_frac
             self._commit(outcome)
         return outcomes
 
-    def eth_ingress(self, port, frame, error=False, start=None, end=None, epoch=None):
-        return self.eth_commit(self.eth_parse(port, frame, error), start, end, epoch)
+    def eth_ingress(self, port, frame, error=False, start=None, end=None, epoch=None, start_frac=0):
+        return self.eth_commit(self.eth_parse(port, frame, error), start, end, epoch, start_frac=start_frac)
 
     def can_parse(self, bus, frame: CanFrame):
         if frame.beat_count() != max(1, (frame.length + 7) // 8):
@@ -690,7 +692,7 @@ class CvyModel:
         else:
             charge, tau = cost, cost
         state = self.state[action.state_idx]
-        now = rate_time(outcome.start)
+        now = rate_time(outcome.start, outcome.start_frac)
         ahead = signed64(state.time - now)
         # only a backward time step leaves S beyond t + tau: the route is idle
         if ahead > tau:

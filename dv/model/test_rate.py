@@ -161,3 +161,41 @@ def test_ethernet_length_as_received():
     assert model.state[9].time == 101400 * NS
     assert model.eth_ingress(1, bytes(12) + b"\x12\x34" + bytes(1486), start=200000)[0].reason == RSN_RATE
     assert model.state[9].time == 101400 * NS
+
+
+def tunnel_pdu(model, start, frac):
+    pdus = [Pdu(2, 0, 0x100, 0, 0, 0, 0, bytes(4))]
+    frame = bytes(12) + b"\x88\xb5" + build_tunnel_payload(pdus)
+    frame += bytes(max(0, 60 - len(frame)))
+    return model.eth_ingress(0, frame, start=start, end=start + 100, start_frac=frac)[0].reason
+
+
+def test_start_fraction_in_the_time():
+    assert rate_time(7, 0x8000) == 7 * NS + 0x8000
+    assert rate_time((1 << 48) + 7, 0xFFFF) == 7 * NS + 0xFFFF
+
+
+def test_fractional_minimum_interval():
+    for interval in (10 * NS + NS // 2, 37 * NS + NS // 4):
+        model = routed_model(3, interval, 0)
+        model.write(REG_TUN_CTRL, TUN_CTRL_ETYPE_EN)
+        assert tunnel_pdu(model, 5000, 0x4000) == RSN_NONE
+        stored = 5000 * NS + 0x4000 + interval
+        assert model.state[STATE].time == stored
+        # the earliest pass lies inside a nanosecond, one unit short is a drop
+        earliest_ns, earliest_frac = stored >> 16, stored & 0xFFFF
+        assert earliest_frac != 0
+        assert tunnel_pdu(model, earliest_ns, earliest_frac - 1) == RSN_RATE
+        assert tunnel_pdu(model, earliest_ns, 0) == RSN_RATE
+        assert model.state[STATE].time == stored
+        assert tunnel_pdu(model, earliest_ns, earliest_frac) == RSN_NONE
+        assert model.state[STATE].time == stored + interval
+
+
+def test_fraction_after_the_stored_time():
+    model = routed_model(2, 3 * NS, 10)
+    model.write(REG_TUN_CTRL, TUN_CTRL_ETYPE_EN)
+    # S between t's whole ns and t: late, so S becomes t + c
+    set_state_time(model, 2000 * NS + 0x1000)
+    assert tunnel_pdu(model, 2000, 0x3000) == RSN_NONE
+    assert model.state[STATE].time == 2003 * NS + 0x3000

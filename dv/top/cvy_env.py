@@ -400,6 +400,7 @@ class EthRxItem:
         self.outcomes = outcomes
         self.at = at
         self.start = self.end = self.end_frac = None
+        self.start_frac = 0
         self.start_cycle = self.end_cycle = None
 
     def beats(self):
@@ -508,6 +509,7 @@ class EthRxDriver:
                     item, beats, index = state
                     if index == 0:
                         item.start = as_int(self.dut.time_ns)
+                        item.start_frac = as_int(self.dut.time_frac)
                         item.start_cycle = cycle
                         if item.at is not None and item.start != item.at:
                             self.errors.append("eth%d: first beat taken at time %d, %d was planned"
@@ -886,7 +888,7 @@ class CvyEnv:
 
     def _eth_commit(self, item):
         epoch = self.epoch_at(item.end_cycle)
-        self.model.eth_commit(item.outcomes, item.start, item.end, epoch, item.start)
+        self.model.eth_commit(item.outcomes, item.start, item.end, epoch, item.start, item.start_frac)
         for outcome in item.outcomes:
             outcome.end_frac = item.end_frac
             outcome.end_cycle = item.end_cycle

@@ -1,15 +1,17 @@
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
-from cvy_env import NUM_ETH, CvyEnv, time_after
+from cvy_env import FRAC_STEP, NUM_ETH, CvyEnv, time_after
 from cvy_frames import CanFrame, Pdu, build_tunnel_payload
 from cvy_model import (RATE_BYTES, RATE_INTERVAL, RATE_OFF, RATE_PDUS, REG_RATE_BURST, REG_RATE_COST,
-                       REG_RATE_MODE, RSN_NONE, RSN_RATE, TUN_CTRL_ETYPE_EN, TUN_CTRL_UDP_EN, rate_reg)
+                       REG_RATE_MODE, RSN_NONE, RSN_RATE, TBL_TGT_DEFAULT, TUN_CTRL_ETYPE_EN, TUN_CTRL_UDP_EN,
+                       rate_reg)
 from cvy_routes import Routes, configure_tunnels, random_template
 from cvy_tables import HIT_DEFAULT, NUM_CAN, NUM_DEFAULT, PORT_ETH0, Action, can_key
 from cvy_traffic import Traffic
 
 NS = 1 << 16
+CYCLE_TIME = NS + FRAC_STEP
 DECAP = TUN_CTRL_ETYPE_EN | TUN_CTRL_UDP_EN
 ETH_PROFILES = range(0, 8)
 PDU_PROFILES = range(8, 16)
@@ -218,10 +220,20 @@ def expect_model(errors, outcome, reason, what):
 
 
 async def planned_time(env, cycles=2500):
-    """A value that time_ns will show some cycles from now."""
+    """A value that time_ns will show some cycles from now, and the full
+    time of that cycle in 2^-16 ns."""
     await RisingEdge(env.dut.clk)
     ns, frac, _ = env.time_now()
-    return time_after(ns, frac, cycles)
+    return time_after(ns, frac, cycles), (ns << 16) + frac + cycles * CYCLE_TIME
+
+
+async def planned_inside_ns(env):
+    """A planned time whose fraction is at least a quarter of a nanosecond."""
+    for cycles in range(2500, 2503):
+        start, full = await planned_time(env, cycles)
+        if full & 0xFFFF >= NS // 4:
+            return start, full
+    raise AssertionError("three cycles in a row with a fraction below a quarter")
 
 
 async def ethernet_boundaries(env, routes, traffic, rng, errors):
@@ -238,8 +250,8 @@ async def ethernet_boundaries(env, routes, traffic, rng, errors):
         for beyond in (0, 1):
             frame = default_frame(env, traffic, port, rng.randrange(60, 600))
             cost, tau = charge(profile, len(frame))
-            start = await planned_time(env)
-            await routes.restart_default(index, action, rate_time=start * NS + tau - cost + beyond)
+            start, full = await planned_time(env)
+            await routes.restart_default(index, action, rate_time=full + tau - cost + beyond)
             outcome = env.send_eth(port, frame, at=start)[0]
             await quiet(env)
             expect_model(errors, outcome, RSN_RATE if beyond else RSN_NONE,
@@ -259,8 +271,8 @@ async def ethernet_boundaries(env, routes, traffic, rng, errors):
     for beyond in (0, 1):
         pdus = [Pdu(3, 0, ident, 0, 0, 0, rng.getrandbits(32), traffic.tag() + bytes(4)) for _ in range(3)]
         frame = traffic.tunnel_frame(build_tunnel_payload(pdus), False, env.model.template(0).etype, 0)
-        start = await planned_time(env)
-        await routes.restart_default(tunnel_index, action, rate_time=start * NS + tau - 2 * cost + beyond)
+        start, full = await planned_time(env)
+        await routes.restart_default(tunnel_index, action, rate_time=full + tau - 2 * cost + beyond)
         outcomes = env.send_eth(port, frame, at=start)
         await quiet(env)
         meant = [RSN_NONE, RSN_RATE, RSN_RATE] if beyond else [RSN_NONE, RSN_NONE, RSN_RATE]
@@ -269,6 +281,39 @@ async def ethernet_boundaries(env, routes, traffic, rng, errors):
                           % ([outcome.reason for outcome in outcomes], meant))
         env.cover("tunnel frame at a rate boundary")
     return port
+
+
+async def fractional_intervals(env, routes, traffic, rng, port, errors):
+    """Minimum intervals of 10.5 and 37.25 ns on a route shared by two
+    ports. The first frame meets a stored time equal to its full start time
+    or one unit above it, and the second follows a whole number of cycles
+    later, just short of the interval or just past it."""
+    other = (port + 1 + rng.randrange(NUM_ETH - 1)) % NUM_ETH
+    first_index, second_index = PORT_ETH0 + port, PORT_ETH0 + other
+    action = default_action(env, first_index)
+    action.rate_prof = 11
+    action.dest &= ~0xFFFF
+    action.vlan_op = 0
+    for interval in (10 * NS + NS // 2, 37 * NS + NS // 4):
+        await set_profile(env, 11, (RATE_INTERVAL, interval, 0))
+        enough = -(-interval // CYCLE_TIME)
+        for beyond, gap in ((0, enough - 1), (0, enough), (1, enough - 1)):
+            size = rng.randrange(60, 120)
+            first = default_frame(env, traffic, port, size)
+            second = default_frame(env, traffic, other, size)
+            start, full = await planned_inside_ns(env)
+            await routes.restart_default(first_index, action, rate_time=full + beyond)
+            await env.install(TBL_TGT_DEFAULT, second_index, 0, action, new_state=False)
+            later = time_after(start, full & 0xFFFF, gap)
+            first_outcome = env.send_eth(port, first, at=start)[0]
+            second_outcome = env.send_eth(other, second, at=later)[0]
+            await quiet(env)
+            what = "interval %.2f ns, stored time %d above the start" % (interval / NS, beyond)
+            expect_model(errors, first_outcome, RSN_RATE if beyond else RSN_NONE, "first frame, " + what)
+            second_reason = RSN_RATE if not beyond and gap < enough else RSN_NONE
+            expect_model(errors, second_outcome, second_reason, "second frame %d cycles later, %s" % (gap, what))
+            env.cover("fractional interval, first frame %s" % ("dropped" if beyond else "passed"))
+            env.cover("fractional interval, second frame %s" % ("dropped" if second_reason else "passed"))
 
 
 async def burst_and_changes(env, routes, traffic, rng, port, errors):
@@ -339,6 +384,7 @@ async def test_rate_enforcement(dut):
 
     await can_boundaries(env, routes, rng, errors)
     port = await ethernet_boundaries(env, routes, traffic, rng, errors)
+    await fractional_intervals(env, routes, traffic, rng, port, errors)
     await burst_and_changes(env, routes, traffic, rng, port, errors)
     await env.drain()
     errors += await env.check_traffic()

@@ -20,6 +20,7 @@ module cvy_ing (
     can_rx_dlc,
     can_rx_stamp,
     time_ns,
+    time_frac,
     time_step,
     epoch,
     cfg_tun_etype,
@@ -44,6 +45,7 @@ module cvy_ing (
     ing_key_valid,
     ing_key,
     ing_key_stamp,
+    ing_key_frac,
     ing_pdu_valid,
     ing_pdu_handle_valid,
     ing_pdu_handle,
@@ -84,6 +86,7 @@ module cvy_ing (
   input wire [NUM_CAN*DLC_W-1:0] can_rx_dlc;
   input wire [NUM_CAN*TIME_W-1:0] can_rx_stamp;
   input wire [TIME_W-1:0] time_ns;
+  input wire [FRAC_W-1:0] time_frac;
   input wire time_step;
   output reg [EPOCH_W-1:0] epoch;
   input wire [15:0] cfg_tun_etype;
@@ -108,6 +111,7 @@ module cvy_ing (
   output wire [NUM_CHAN-1:0] ing_key_valid;
   output wire [NUM_CHAN*KEY_W-1:0] ing_key;
   output wire [NUM_CHAN*STAMP_W-1:0] ing_key_stamp;
+  output wire [NUM_CHAN*FRAC_W-1:0] ing_key_frac;
   output wire [NUM_CHAN-1:0] ing_pdu_valid;
   output wire [NUM_CHAN-1:0] ing_pdu_handle_valid;
   output wire [NUM_CHAN*CELL_IDX_W-1:0] ing_pdu_handle;
@@ -136,6 +140,7 @@ module cvy_ing (
   wire [NUM_CHAN-1:0] rec_key_valid;
   wire [NUM_CHAN*KEY_W-1:0] rec_key;
   wire [NUM_CHAN*STAMP_W-1:0] rec_key_stamp;
+  wire [NUM_CHAN*FRAC_W-1:0] rec_key_frac;
   wire [NUM_CHAN*3-1:0] rec_key_flags;
   wire [NUM_CHAN*32-1:0] rec_key_stamp32;
   wire [NUM_CHAN-1:0] rec_cell_valid;
@@ -174,6 +179,7 @@ module cvy_ing (
           .rx_tlast(eth_rx_tlast[g]),
           .rx_tuser(eth_rx_tuser[g]),
           .time_ns(time_ns),
+          .time_frac(time_frac),
           .epoch(epoch),
           .rec_free(rec_free[g*FREE_W+:FREE_W]),
           .rec_valid(rec_valid[g]),
@@ -181,6 +187,7 @@ module cvy_ing (
           .rec_key_valid(rec_key_valid[g]),
           .rec_key(rec_key[g*KEY_W+:KEY_W]),
           .rec_key_stamp(rec_key_stamp[g*STAMP_W+:STAMP_W]),
+          .rec_key_frac(rec_key_frac[g*FRAC_W+:FRAC_W]),
           .rec_key_flags(rec_key_flags[g*3+:3]),
           .rec_key_stamp32(rec_key_stamp32[g*32+:32]),
           .rec_cell_valid(rec_cell_valid[g]),
@@ -223,6 +230,7 @@ module cvy_ing (
       .rec_key_valid(rec_key_valid[CHAN_CAN]),
       .rec_key(rec_key[CHAN_CAN*KEY_W+:KEY_W]),
       .rec_key_stamp(rec_key_stamp[CHAN_CAN*STAMP_W+:STAMP_W]),
+      .rec_key_frac(rec_key_frac[CHAN_CAN*FRAC_W+:FRAC_W]),
       .rec_key_flags(rec_key_flags[CHAN_CAN*3+:3]),
       .rec_key_stamp32(rec_key_stamp32[CHAN_CAN*32+:32]),
       .rec_cell_valid(rec_cell_valid[CHAN_CAN]),
@@ -277,6 +285,7 @@ module cvy_ing (
           .rec_key_valid(rec_key_valid[g]),
           .rec_key(rec_key[g*KEY_W+:KEY_W]),
           .rec_key_stamp(rec_key_stamp[g*STAMP_W+:STAMP_W]),
+          .rec_key_frac(rec_key_frac[g*FRAC_W+:FRAC_W]),
           .rec_key_flags(rec_key_flags[g*3+:3]),
           .rec_key_stamp32(rec_key_stamp32[g*32+:32]),
           .rec_cell_valid(rec_cell_valid[g]),
@@ -318,6 +327,7 @@ module cvy_ing (
           .key_valid(ing_key_valid[g]),
           .key(ing_key[g*KEY_W+:KEY_W]),
           .key_stamp(ing_key_stamp[g*STAMP_W+:STAMP_W]),
+          .key_frac(ing_key_frac[g*FRAC_W+:FRAC_W]),
           .pdu_valid(ing_pdu_valid[g]),
           .pdu_handle_valid(ing_pdu_handle_valid[g]),
           .pdu_handle(ing_pdu_handle[g*CELL_IDX_W+:CELL_IDX_W]),

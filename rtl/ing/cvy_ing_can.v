@@ -20,6 +20,7 @@ module cvy_ing_can (
     rec_key_valid,
     rec_key,
     rec_key_stamp,
+    rec_key_frac,
     rec_key_flags,
     rec_key_stamp32,
     rec_cell_valid,
@@ -64,6 +65,7 @@ module cvy_ing_can (
   output reg rec_key_valid;
   output wire [KEY_W-1:0] rec_key;
   output wire [STAMP_W-1:0] rec_key_stamp;
+  output wire [FRAC_W-1:0] rec_key_frac;
   output wire [2:0] rec_key_flags;
   output wire [31:0] rec_key_stamp32;
   output reg rec_cell_valid;
@@ -292,6 +294,7 @@ module cvy_ing_can (
 
   assign rec_key = key_value_c2;
   assign rec_key_stamp = key_stamp_c2;
+  assign rec_key_frac = {FRAC_W{1'b0}};
   assign rec_key_flags = flags_c2;
   assign rec_key_stamp32 = key_stamp_c2[31:0];
   assign rec_cell_data = {cell_word[3], cell_word[2], cell_word[1], cell_word[0]} & cell_mask;

@@ -7,6 +7,7 @@ module cvy_ing_chan (
     rec_key_valid,
     rec_key,
     rec_key_stamp,
+    rec_key_frac,
     rec_key_flags,
     rec_key_stamp32,
     rec_cell_valid,
@@ -48,6 +49,7 @@ module cvy_ing_chan (
     key_valid,
     key,
     key_stamp,
+    key_frac,
     pdu_valid,
     pdu_handle_valid,
     pdu_handle,
@@ -64,7 +66,7 @@ module cvy_ing_chan (
 
   localparam FREE_W = $clog2(DEPTH) + 1;
   localparam CTRL_W = 8 + REASON_W;
-  localparam REC_W = 1 + 1 + KEY_W + STAMP_W + 3 + 32 + 1 + 1 + CELL_W + 1 + BEAT_W + 1 + 1 + LEN_W + REASON_W + 1 + REASON_W + STAMP_W + 1;
+  localparam REC_W = 1 + 1 + KEY_W + STAMP_W + FRAC_W + 3 + 32 + 1 + 1 + CELL_W + 1 + BEAT_W + 1 + 1 + LEN_W + REASON_W + 1 + REASON_W + STAMP_W + 1;
 
   input wire clk;
   input wire rst_n;
@@ -74,6 +76,7 @@ module cvy_ing_chan (
   input wire rec_key_valid;
   input wire [KEY_W-1:0] rec_key;
   input wire [STAMP_W-1:0] rec_key_stamp;
+  input wire [FRAC_W-1:0] rec_key_frac;
   input wire [2:0] rec_key_flags;
   input wire [31:0] rec_key_stamp32;
   input wire rec_cell_valid;
@@ -115,6 +118,7 @@ module cvy_ing_chan (
   output wire key_valid;
   output wire [KEY_W-1:0] key;
   output wire [STAMP_W-1:0] key_stamp;
+  output wire [FRAC_W-1:0] key_frac;
   output wire pdu_valid;
   output wire pdu_handle_valid;
   output wire [CELL_IDX_W-1:0] pdu_handle;
@@ -132,6 +136,7 @@ module cvy_ing_chan (
   wire head_key_valid;
   wire [KEY_W-1:0] head_key;
   wire [STAMP_W-1:0] head_key_stamp;
+  wire [FRAC_W-1:0] head_key_frac;
   wire [2:0] head_key_flags;
   wire [31:0] head_key_stamp32;
   wire head_cell_valid;
@@ -153,6 +158,7 @@ module cvy_ing_chan (
   assign push_data = {
     rec_key,
     rec_key_stamp,
+    rec_key_frac,
     rec_key_flags,
     rec_key_stamp32,
     rec_cell_data,
@@ -171,7 +177,9 @@ module cvy_ing_chan (
     rec_end_valid,
     rec_end_drop
   };
-  assign {head_key, head_key_stamp, head_key_flags, head_key_stamp32, head_cell_data, head_tail_data, head_close_kind, head_close_len, head_end_reason, head_end_stamp, head_spec_abort, head_key_valid, head_cell_valid, head_cell_last, head_tail_valid, head_close_valid, head_close_reason, head_end_valid, head_end_drop} = head_data;
+  assign {head_key, head_key_stamp, head_key_frac, head_key_flags, head_key_stamp32, head_cell_data, head_tail_data, head_close_kind, head_close_len, head_end_reason, head_end_stamp, head_spec_abort, head_key_valid, head_cell_valid, head_cell_last, head_tail_valid, head_close_valid, head_close_reason, head_end_valid, head_end_drop} = head_data;
+
+  assign key_frac = head_key_frac;
 
   cvy_ing_fifo #(
       .DEPTH (DEPTH),

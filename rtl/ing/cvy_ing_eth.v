@@ -14,6 +14,7 @@ module cvy_ing_eth (
     rx_tlast,
     rx_tuser,
     time_ns,
+    time_frac,
     epoch,
     rec_free,
     rec_valid,
@@ -21,6 +22,7 @@ module cvy_ing_eth (
     rec_key_valid,
     rec_key,
     rec_key_stamp,
+    rec_key_frac,
     rec_key_flags,
     rec_key_stamp32,
     rec_cell_valid,
@@ -62,6 +64,7 @@ module cvy_ing_eth (
   input wire rx_tlast;
   input wire rx_tuser;
   input wire [TIME_W-1:0] time_ns;
+  input wire [FRAC_W-1:0] time_frac;
   input wire [EPOCH_W-1:0] epoch;
   input wire [FREE_W-1:0] rec_free;
   output wire rec_valid;
@@ -69,6 +72,7 @@ module cvy_ing_eth (
   output wire rec_key_valid;
   output wire [KEY_W-1:0] rec_key;
   output wire [STAMP_W-1:0] rec_key_stamp;
+  output wire [FRAC_W-1:0] rec_key_frac;
   output wire [3-1:0] rec_key_flags;
   output wire [32-1:0] rec_key_stamp32;
   output wire rec_cell_valid;
@@ -93,6 +97,7 @@ module cvy_ing_eth (
   wire [INDEX_W-1:0] beat_index_s1;
   wire [3:0] beat_count_s1;
   wire [STAMP_W-1:0] beat_stamp_s1;
+  wire [FRAC_W-1:0] beat_frac_s1;
 
   wire beat_valid_s4;
   wire [BEAT_W-1:0] beat_data_s4;
@@ -100,6 +105,7 @@ module cvy_ing_eth (
   wire beat_user_s4;
   wire [INDEX_W-1:0] beat_index_s4;
   wire [STAMP_W-1:0] beat_stamp_s4;
+  wire [FRAC_W-1:0] beat_frac_s4;
   wire [FLEN_W-1:0] frame_len_s4;
   wire key_valid_s4;
   wire [KEY_W-1:0] key_s4;
@@ -115,6 +121,7 @@ module cvy_ing_eth (
   wire beat_user_s6;
   wire [INDEX_W-1:0] beat_index_s6;
   wire [STAMP_W-1:0] beat_stamp_s6;
+  wire [FRAC_W-1:0] beat_frac_s6;
   wire [FLEN_W-1:0] frame_len_s6;
   wire key_valid_s6;
   wire [KEY_W-1:0] key_s6;
@@ -148,6 +155,7 @@ module cvy_ing_eth (
       .rx_tlast(rx_tlast),
       .rx_tuser(rx_tuser),
       .time_ns(time_ns),
+      .time_frac(time_frac),
       .epoch(epoch),
       .beat_valid_s1(beat_valid_s1),
       .beat_data_s1(beat_data_s1),
@@ -155,7 +163,8 @@ module cvy_ing_eth (
       .beat_user_s1(beat_user_s1),
       .beat_index_s1(beat_index_s1),
       .beat_count_s1(beat_count_s1),
-      .beat_stamp_s1(beat_stamp_s1)
+      .beat_stamp_s1(beat_stamp_s1),
+      .beat_frac_s1(beat_frac_s1)
   );
 
   cvy_ing_eth_parse u_parse (
@@ -173,12 +182,14 @@ module cvy_ing_eth (
       .beat_index_s1(beat_index_s1),
       .beat_count_s1(beat_count_s1),
       .beat_stamp_s1(beat_stamp_s1),
+      .beat_frac_s1(beat_frac_s1),
       .beat_valid_s4(beat_valid_s4),
       .beat_data_s4(beat_data_s4),
       .beat_last_s4(beat_last_s4),
       .beat_user_s4(beat_user_s4),
       .beat_index_s4(beat_index_s4),
       .beat_stamp_s4(beat_stamp_s4),
+      .beat_frac_s4(beat_frac_s4),
       .frame_len_s4(frame_len_s4),
       .key_valid_s4(key_valid_s4),
       .key_s4(key_s4),
@@ -200,6 +211,7 @@ module cvy_ing_eth (
       .beat_user_s4(beat_user_s4),
       .beat_index_s4(beat_index_s4),
       .beat_stamp_s4(beat_stamp_s4),
+      .beat_frac_s4(beat_frac_s4),
       .frame_len_s4(frame_len_s4),
       .key_valid_s4(key_valid_s4),
       .key_s4(key_s4),
@@ -213,6 +225,7 @@ module cvy_ing_eth (
       .beat_user_s6(beat_user_s6),
       .beat_index_s6(beat_index_s6),
       .beat_stamp_s6(beat_stamp_s6),
+      .beat_frac_s6(beat_frac_s6),
       .frame_len_s6(frame_len_s6),
       .key_valid_s6(key_valid_s6),
       .key_s6(key_s6),
@@ -245,6 +258,7 @@ module cvy_ing_eth (
       .beat_user_s6(beat_user_s6),
       .beat_index_s6(beat_index_s6),
       .beat_stamp_s6(beat_stamp_s6),
+      .beat_frac_s6(beat_frac_s6),
       .frame_len_s6(frame_len_s6),
       .key_valid_s6(key_valid_s6),
       .key_s6(key_s6),
@@ -272,6 +286,7 @@ module cvy_ing_eth (
       .rec_key_valid(rec_key_valid),
       .rec_key(rec_key),
       .rec_key_stamp(rec_key_stamp),
+      .rec_key_frac(rec_key_frac),
       .rec_key_flags(rec_key_flags),
       .rec_key_stamp32(rec_key_stamp32),
       .rec_cell_valid(rec_cell_valid),

@@ -13,12 +13,14 @@ module cvy_ing_eth_parse (
     beat_index_s1,
     beat_count_s1,
     beat_stamp_s1,
+    beat_frac_s1,
     beat_valid_s4,
     beat_data_s4,
     beat_last_s4,
     beat_user_s4,
     beat_index_s4,
     beat_stamp_s4,
+    beat_frac_s4,
     frame_len_s4,
     key_valid_s4,
     key_s4,
@@ -54,12 +56,14 @@ module cvy_ing_eth_parse (
   input wire [INDEX_W-1:0] beat_index_s1;
   input wire [3:0] beat_count_s1;
   input wire [STAMP_W-1:0] beat_stamp_s1;
+  input wire [FRAC_W-1:0] beat_frac_s1;
   output reg beat_valid_s4;
   output reg [BEAT_W-1:0] beat_data_s4;
   output reg beat_last_s4;
   output reg beat_user_s4;
   output reg [INDEX_W-1:0] beat_index_s4;
   output reg [STAMP_W-1:0] beat_stamp_s4;
+  output reg [FRAC_W-1:0] beat_frac_s4;
   output reg [FLEN_W-1:0] frame_len_s4;
   output reg key_valid_s4;
   output reg [KEY_W-1:0] key_s4;
@@ -176,6 +180,7 @@ module cvy_ing_eth_parse (
   reg [INDEX_W-1:0] beat_index_s2;
   reg [3:0] beat_count_s2;
   reg [STAMP_W-1:0] beat_stamp_s2;
+  reg [FRAC_W-1:0] beat_frac_s2;
   reg [FLEN_W-1:0] frame_len_s2;
   reg l2_done_s2;
   reg [15:0] etype_s2;
@@ -210,6 +215,7 @@ module cvy_ing_eth_parse (
       beat_index_s2 <= beat_index_s1;
       beat_count_s2 <= beat_count_s1;
       beat_stamp_s2 <= beat_stamp_s1;
+      beat_frac_s2 <= beat_frac_s1;
       frame_len_s2 <= {1'b0, beat_index_s1, 3'b000} + {{(FLEN_W - 4) {1'b0}}, beat_count_s1};
       l2_done_s2 <= l2_done_n;
       etype_s2 <= l2_etype_n;
@@ -330,6 +336,7 @@ module cvy_ing_eth_parse (
   reg beat_user_s3;
   reg [INDEX_W-1:0] beat_index_s3;
   reg [STAMP_W-1:0] beat_stamp_s3;
+  reg [FRAC_W-1:0] beat_frac_s3;
   reg [FLEN_W-1:0] frame_len_s3;
   reg l2_done_s3;
   reg [15:0] etype_s3;
@@ -381,6 +388,7 @@ module cvy_ing_eth_parse (
       beat_user_s3 <= beat_user_s2;
       beat_index_s3 <= beat_index_s2;
       beat_stamp_s3 <= beat_stamp_s2;
+      beat_frac_s3 <= beat_frac_s2;
       frame_len_s3 <= frame_len_s2;
       l2_done_s3 <= l2_done_s2;
       etype_s3 <= etype_s2;
@@ -491,6 +499,7 @@ module cvy_ing_eth_parse (
       beat_user_s4 <= beat_user_s3;
       beat_index_s4 <= beat_index_s3;
       beat_stamp_s4 <= beat_stamp_s3;
+      beat_frac_s4 <= beat_frac_s3;
       frame_len_s4 <= frame_len_s3;
       key_s4 <= decide_udp ? key_udp : key_eth;
       tun_p0_s4 <= decide_tun_udp ? (l4_s3 + 11'd8) : l3_s3;

@@ -7,6 +7,7 @@ module cvy_ing_eth_rec (
     beat_user_s6,
     beat_index_s6,
     beat_stamp_s6,
+    beat_frac_s6,
     frame_len_s6,
     key_valid_s6,
     key_s6,
@@ -34,6 +35,7 @@ module cvy_ing_eth_rec (
     rec_key_valid,
     rec_key,
     rec_key_stamp,
+    rec_key_frac,
     rec_key_flags,
     rec_key_stamp32,
     rec_cell_valid,
@@ -73,6 +75,7 @@ module cvy_ing_eth_rec (
   input wire beat_user_s6;
   input wire [INDEX_W-1:0] beat_index_s6;
   input wire [STAMP_W-1:0] beat_stamp_s6;
+  input wire [FRAC_W-1:0] beat_frac_s6;
   input wire [FLEN_W-1:0] frame_len_s6;
   input wire key_valid_s6;
   input wire [KEY_W-1:0] key_s6;
@@ -100,6 +103,7 @@ module cvy_ing_eth_rec (
   output reg rec_key_valid;
   output reg [KEY_W-1:0] rec_key;
   output reg [STAMP_W-1:0] rec_key_stamp;
+  output reg [FRAC_W-1:0] rec_key_frac;
   output reg [2:0] rec_key_flags;
   output reg [31:0] rec_key_stamp32;
   output reg rec_cell_valid;
@@ -146,6 +150,7 @@ module cvy_ing_eth_rec (
   reg beat_user_s7;
   reg [INDEX_W-1:0] beat_index_s7;
   reg [STAMP_W-1:0] beat_stamp_s7;
+  reg [FRAC_W-1:0] beat_frac_s7;
   reg [FLEN_W-1:0] frame_len_s7;
   reg key_valid_s7;
   reg [KEY_W-1:0] key_s7;
@@ -207,6 +212,7 @@ module cvy_ing_eth_rec (
       beat_user_s7 <= beat_user_s6;
       beat_index_s7 <= beat_index_s6;
       beat_stamp_s7 <= beat_stamp_s6;
+      beat_frac_s7 <= beat_frac_s6;
       frame_len_s7 <= frame_len_s6;
       key_s7 <= key_s6;
       tun_active_s7 <= tun_active_s6;
@@ -239,6 +245,7 @@ module cvy_ing_eth_rec (
 
   // stage 7: one record per beat
   reg [STAMP_W-1:0] frame_start;
+  reg [FRAC_W-1:0] frame_frac;
   reg shedding;
   reg eth_open;
   reg pdu_open;
@@ -247,6 +254,7 @@ module cvy_ing_eth_rec (
 
   wire first_beat;
   wire [STAMP_W-1:0] start_stamp;
+  wire [FRAC_W-1:0] start_frac;
   wire length_bad;
   wire rx_error;
   wire [REASON_W-1:0] frame_reason;
@@ -261,6 +269,7 @@ module cvy_ing_eth_rec (
 
   assign first_beat = (beat_index_s7 == {INDEX_W{1'b0}});
   assign start_stamp = first_beat ? beat_stamp_s7 : frame_start;
+  assign start_frac = first_beat ? beat_frac_s7 : frame_frac;
   assign length_bad = (frame_len_s7 < MIN_FRAME) || (frame_len_s7 > MAX_FRAME);
   assign rx_error = beat_user_s7;
   assign frame_reason = rx_error ? RSN_RX_ERROR : length_bad ? RSN_LENGTH :
@@ -323,6 +332,7 @@ module cvy_ing_eth_rec (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_start <= {STAMP_W{1'b0}};
+      frame_frac <= {FRAC_W{1'b0}};
       shedding <= 1'b0;
       eth_open <= 1'b0;
       pdu_open <= 1'b0;
@@ -330,6 +340,7 @@ module cvy_ing_eth_rec (
       eth_closed <= 1'b0;
     end else if (beat_valid_s7) begin
       frame_start <= start_stamp;
+      frame_frac <= start_frac;
       shedding <= shedding_now || shed_start;
       if (take) begin
         eth_open <= (eth_open_now || want_eth_cell || key_valid_s7) && !want_spec && !want_eth_close;
@@ -358,6 +369,7 @@ module cvy_ing_eth_rec (
     rec_key_valid = 1'b0;
     rec_key = want_key_value;
     rec_key_stamp = start_stamp;
+    rec_key_frac = start_frac;
     rec_key_flags = pdu_key_valid_s7 ? pdu_flags_s7 : 3'd0;
     rec_key_stamp32 = pdu_key_valid_s7 ? pdu_stamp_s7 : start_stamp[31:0];
     rec_cell_valid = 1'b0;

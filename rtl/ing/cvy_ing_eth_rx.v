@@ -9,6 +9,7 @@ module cvy_ing_eth_rx (
     rx_tlast,
     rx_tuser,
     time_ns,
+    time_frac,
     epoch,
     beat_valid_s1,
     beat_data_s1,
@@ -16,7 +17,8 @@ module cvy_ing_eth_rx (
     beat_user_s1,
     beat_index_s1,
     beat_count_s1,
-    beat_stamp_s1
+    beat_stamp_s1,
+    beat_frac_s1
 );
 
   `include "cvy_defs.vh"
@@ -34,6 +36,7 @@ module cvy_ing_eth_rx (
   input wire rx_tlast;
   input wire rx_tuser;
   input wire [TIME_W-1:0] time_ns;
+  input wire [FRAC_W-1:0] time_frac;
   input wire [EPOCH_W-1:0] epoch;
   output reg beat_valid_s1;
   output reg [BEAT_W-1:0] beat_data_s1;
@@ -42,6 +45,7 @@ module cvy_ing_eth_rx (
   output reg [INDEX_W-1:0] beat_index_s1;
   output reg [3:0] beat_count_s1;
   output reg [STAMP_W-1:0] beat_stamp_s1;
+  output reg [FRAC_W-1:0] beat_frac_s1;
 
   reg ready;
   reg synced;
@@ -97,6 +101,7 @@ module cvy_ing_eth_rx (
       beat_index_s1 <= index;
       beat_count_s1 <= keep_count;
       beat_stamp_s1 <= {epoch, time_ns};
+      beat_frac_s1  <= time_frac;
     end
   end
 

@@ -9,6 +9,7 @@ module cvy_ing_tun (
     beat_user_s4,
     beat_index_s4,
     beat_stamp_s4,
+    beat_frac_s4,
     frame_len_s4,
     key_valid_s4,
     key_s4,
@@ -22,6 +23,7 @@ module cvy_ing_tun (
     beat_user_s6,
     beat_index_s6,
     beat_stamp_s6,
+    beat_frac_s6,
     frame_len_s6,
     key_valid_s6,
     key_s6,
@@ -70,6 +72,7 @@ module cvy_ing_tun (
   input wire beat_user_s4;
   input wire [INDEX_W-1:0] beat_index_s4;
   input wire [STAMP_W-1:0] beat_stamp_s4;
+  input wire [FRAC_W-1:0] beat_frac_s4;
   input wire [FLEN_W-1:0] frame_len_s4;
   input wire key_valid_s4;
   input wire [KEY_W-1:0] key_s4;
@@ -83,6 +86,7 @@ module cvy_ing_tun (
   output reg beat_user_s6;
   output reg [INDEX_W-1:0] beat_index_s6;
   output reg [STAMP_W-1:0] beat_stamp_s6;
+  output reg [FRAC_W-1:0] beat_frac_s6;
   output reg [FLEN_W-1:0] frame_len_s6;
   output reg key_valid_s6;
   output reg [KEY_W-1:0] key_s6;
@@ -300,6 +304,7 @@ module cvy_ing_tun (
   reg beat_user_s5;
   reg [INDEX_W-1:0] beat_index_s5;
   reg [STAMP_W-1:0] beat_stamp_s5;
+  reg [FRAC_W-1:0] beat_frac_s5;
   reg [FLEN_W-1:0] frame_len_s5;
   reg key_valid_s5;
   reg [KEY_W-1:0] key_s5;
@@ -378,6 +383,7 @@ module cvy_ing_tun (
       beat_user_s5 <= beat_user_s4;
       beat_index_s5 <= beat_index_s4;
       beat_stamp_s5 <= beat_stamp_s4;
+      beat_frac_s5 <= beat_frac_s4;
       frame_len_s5 <= frame_len_s4;
       key_s5 <= key_s4;
       tun_fail_s5 <= active && frame_fail;
@@ -489,6 +495,7 @@ module cvy_ing_tun (
       beat_user_s6 <= beat_user_s5;
       beat_index_s6 <= beat_index_s5;
       beat_stamp_s6 <= beat_stamp_s5;
+      beat_frac_s6 <= beat_frac_s5;
       frame_len_s6 <= frame_len_s5;
       key_s6 <= key_s5;
       tun_active_s6 <= tun_active_s5;

@@ -12,6 +12,7 @@ module cvy_sta (
     ing_key_valid,
     ing_key,
     ing_key_stamp,
+    ing_key_frac,
     ing_pdu_valid,
     ing_pdu_handle_valid,
     ing_pdu_handle,
@@ -91,7 +92,8 @@ module cvy_sta (
 
   `include "cvy_defs.vh"
 
-  localparam START_W = TIME_W - FRAC_W;
+  localparam START_W = RATE_TIME_W;
+  localparam START_NS_W = RATE_TIME_W - FRAC_W;
   localparam PROD_W = LEN_W + RATE_COST_W;
   localparam FIELDS_W = CELL_IDX_W + LEN_W + MAC_LEN_W + FRESH_LEN_W + FRESH_BITS_W + WINDOW_W +
       KEY_IDX_W + DATA_ID_W;
@@ -113,6 +115,7 @@ module cvy_sta (
   input wire [NUM_CHAN-1:0] ing_key_valid;
   input wire [NUM_CHAN*KEY_W-1:0] ing_key;
   input wire [NUM_CHAN*STAMP_W-1:0] ing_key_stamp;
+  input wire [NUM_CHAN*FRAC_W-1:0] ing_key_frac;
   input wire [NUM_CHAN-1:0] ing_pdu_valid;
   input wire [NUM_CHAN-1:0] ing_pdu_handle_valid;
   input wire [NUM_CHAN*CELL_IDX_W-1:0] ing_pdu_handle;
@@ -298,9 +301,13 @@ module cvy_sta (
       wire [DEPTH-1:0] waiting;
       wire cand_here;
       wire result_here;
+      wire [START_W-1:0] key_start;
 
       assign res_valid[chan] = lkp_rsp_valid && (lkp_rsp_tag[TAG_W-1:ROQ_IDX_W] == CHAN_ID);
-      assign unused_stamp_bits[chan] = ^ing_key_stamp[chan*STAMP_W+START_W+:STAMP_W-START_W];
+      assign unused_stamp_bits[chan] = ^ing_key_stamp[chan*STAMP_W+START_NS_W+:STAMP_W-START_NS_W];
+      assign key_start = {
+        ing_key_stamp[chan*STAMP_W+STAMP_NS_LSB+:START_NS_W], ing_key_frac[chan*FRAC_W+:FRAC_W]
+      };
       assign cand_here = mac_cand_valid && (mac_cand_tag[TAG_W-1:ROQ_IDX_W] == CHAN_ID);
       assign result_here = mac_res_valid && (mac_res_chan == CHAN_ID);
 
@@ -360,7 +367,7 @@ module cvy_sta (
           .init_done(sta_init_done),
           .key_valid(ing_key_valid[chan]),
           .key(ing_key[chan*KEY_W+:KEY_W]),
-          .key_start(ing_key_stamp[chan*STAMP_W+STAMP_NS_LSB+:START_W]),
+          .key_start(key_start),
           .pdu_valid(ing_pdu_valid[chan]),
           .pdu_handle_valid(ing_pdu_handle_valid[chan]),
           .pdu_handle(ing_pdu_handle[chan*CELL_IDX_W+:CELL_IDX_W]),

@@ -116,7 +116,7 @@ module cvy_sta_cmt (
   localparam GROUP_W = 5;
   localparam NUM_GROUP = NUM_PORT / GROUP_W;
   localparam GROUP_COUNT_W = 3;
-  localparam START_W = TIME_W - FRAC_W;
+  localparam START_W = RATE_TIME_W;
   localparam PROD_W = LEN_W + RATE_COST_W;
   localparam MRES_W = REASON_W + 1 + FRESH_W;
   localparam FIELDS_W = CELL_IDX_W + LEN_W + MAC_LEN_W + FRESH_LEN_W + FRESH_BITS_W + WINDOW_W +

@@ -17,7 +17,7 @@ module cvy_sta_rate (
 
   `include "cvy_defs.vh"
 
-  localparam START_W = TIME_W - FRAC_W;
+  localparam START_W = RATE_TIME_W;
   localparam PROD_W = LEN_W + RATE_COST_W;
   localparam TAU_W = RATE_BURST_W + FRAC_W;
   localparam [LEN_W-1:0] ONE_UNIT = 1;
@@ -165,7 +165,7 @@ module cvy_sta_rate (
   // Each result is t + tau - c, t + c or tau - c, reduced here to two rows
   // and added over the next two stages. The negation uses -x = ~x + 1, and
   // the two ones go into the free low bit of a carry row or the carry in.
-  assign time_s3 = {start_s3, {FRAC_W{1'b0}}};
+  assign time_s3 = start_s3;
   assign tau_wide_s3 = {{(RATE_TIME_W - TAU_W) {1'b0}}, tau_s3};
   assign sum_wide_s3 = {{(RATE_TIME_W - PROD_W) {1'b0}}, sum_s3};
   assign carry_wide_s3 = {{(RATE_TIME_W - PROD_W) {1'b0}}, carry_s3};

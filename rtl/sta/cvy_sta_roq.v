@@ -53,7 +53,7 @@ module cvy_sta_roq (
   localparam [PTR_W-1:0] ROOM_LIMIT = DEPTH - 2;
   localparam PDU_W = 1 + CELL_IDX_W + LEN_W + REASON_W;
   localparam END_W = REASON_W + STAMP_W;
-  localparam START_W = TIME_W - FRAC_W;
+  localparam START_W = RATE_TIME_W;
 
   input wire clk;
   input wire rst_n;

@@ -33,7 +33,7 @@ module cvy_sta_state (
   `include "cvy_defs.vh"
 
   localparam [STATE_IDX_W-1:0] LAST_INDEX = NUM_STATE - 1;
-  localparam START_W = TIME_W - FRAC_W;
+  localparam START_W = RATE_TIME_W;
   localparam PROD_W = LEN_W + RATE_COST_W;
   localparam LOW_W = 32;
   localparam FLOOR_W = WINDOW_W + 2;
@@ -185,7 +185,7 @@ module cvy_sta_state (
   assign stored_s6 = current_s6[STATE_TIME_LSB+:RATE_TIME_W];
   assign above_ceiling_s6 = stored_s6 - ceiling_s6;
   assign above_limit_s6 = stored_s6 - limit_s6;
-  assign above_start_s6 = stored_s6 - {start_s6, {FRAC_W{1'b0}}};
+  assign above_start_s6 = stored_s6 - start_s6;
   assign idle_s6 = !above_ceiling_s6[RATE_TIME_W-1] && (stored_s6 != ceiling_s6);
   assign within_s6 = above_limit_s6[RATE_TIME_W-1] || (stored_s6 == limit_s6);
   assign late_s6 = above_start_s6[RATE_TIME_W-1];

@@ -256,6 +256,7 @@ module cvy_top (
   wire [NUM_CHAN-1:0] ing_key_valid;
   wire [NUM_CHAN*KEY_W-1:0] ing_key;
   wire [NUM_CHAN*STAMP_W-1:0] ing_key_stamp;
+  wire [NUM_CHAN*FRAC_W-1:0] ing_key_frac;
   wire [NUM_CHAN-1:0] ing_pdu_valid;
   wire [NUM_CHAN-1:0] ing_pdu_handle_valid;
   wire [NUM_CHAN*CELL_IDX_W-1:0] ing_pdu_handle;
@@ -482,6 +483,7 @@ module cvy_top (
       .can_rx_dlc(can_rx_dlc),
       .can_rx_stamp(can_rx_stamp),
       .time_ns(time_ns),
+      .time_frac(time_frac),
       .time_step(time_step),
       .epoch(epoch),
       .cfg_tun_etype(cfg_tun_etype),
@@ -506,6 +508,7 @@ module cvy_top (
       .ing_key_valid(ing_key_valid),
       .ing_key(ing_key),
       .ing_key_stamp(ing_key_stamp),
+      .ing_key_frac(ing_key_frac),
       .ing_pdu_valid(ing_pdu_valid),
       .ing_pdu_handle_valid(ing_pdu_handle_valid),
       .ing_pdu_handle(ing_pdu_handle),
@@ -634,6 +637,7 @@ module cvy_top (
       .ing_key_valid(ing_key_valid),
       .ing_key(ing_key),
       .ing_key_stamp(ing_key_stamp),
+      .ing_key_frac(ing_key_frac),
       .ing_pdu_valid(ing_pdu_valid),
       .ing_pdu_handle_valid(ing_pdu_handle_valid),
       .ing_pdu_handle(ing_pdu_handle),

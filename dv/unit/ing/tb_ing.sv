@@ -13,6 +13,7 @@ module tb_ing (
     can_rx_dlc,
     can_rx_stamp,
     time_ns,
+    time_frac,
     time_step,
     cfg_tun_etype,
     cfg_tun_udp_port,
@@ -63,6 +64,7 @@ module tb_ing (
     ing_key_valid,
     ing_key,
     ing_key_stamp,
+    ing_key_frac,
     ing_pdu_valid,
     ing_pdu_handle_valid,
     ing_pdu_handle,
@@ -92,6 +94,7 @@ module tb_ing (
   input wire [NUM_CAN*DLC_W-1:0] can_rx_dlc;
   input wire [NUM_CAN*TIME_W-1:0] can_rx_stamp;
   input wire [TIME_W-1:0] time_ns;
+  input wire [FRAC_W-1:0] time_frac;
   input wire time_step;
   input wire [15:0] cfg_tun_etype;
   input wire [15:0] cfg_tun_udp_port;
@@ -142,6 +145,7 @@ module tb_ing (
   output wire [NUM_CHAN-1:0] ing_key_valid;
   output wire [NUM_CHAN*KEY_W-1:0] ing_key;
   output wire [NUM_CHAN*STAMP_W-1:0] ing_key_stamp;
+  output wire [NUM_CHAN*FRAC_W-1:0] ing_key_frac;
   output wire [NUM_CHAN-1:0] ing_pdu_valid;
   output wire [NUM_CHAN-1:0] ing_pdu_handle_valid;
   output wire [NUM_CHAN*CELL_IDX_W-1:0] ing_pdu_handle;
@@ -186,6 +190,7 @@ module tb_ing (
       .can_rx_dlc(can_rx_dlc),
       .can_rx_stamp(can_rx_stamp),
       .time_ns(time_ns),
+      .time_frac(time_frac),
       .time_step(time_step),
       .cfg_tun_etype(cfg_tun_etype),
       .cfg_tun_udp_port(cfg_tun_udp_port),
@@ -218,6 +223,7 @@ module tb_ing (
       .ing_key_valid(ing_key_valid),
       .ing_key(ing_key),
       .ing_key_stamp(ing_key_stamp),
+      .ing_key_frac(ing_key_frac),
       .ing_pdu_valid(ing_pdu_valid),
       .ing_pdu_handle_valid(ing_pdu_handle_valid),
       .ing_pdu_handle(ing_pdu_handle),

@@ -15,6 +15,7 @@ NUM_CAN = 16
 NUM_CELL = 4096
 KEY_W = 41
 STAMP_W = 66
+FRAC_W = 16
 CELL_IDX_W = 12
 LEN_W = 11
 REASON_W = 4
@@ -148,13 +149,15 @@ class Sta:
         room = int(dut.sta_room.value)
         keys = dut.ing_key.value
         key_stamps = dut.ing_key_stamp.value
+        key_fracs = dut.ing_key_frac.value
         for chan in range(NUM_CHAN):
             entries = self.entries[chan]
             if (key_valid >> chan) & 1:
                 if not (room >> chan) & 1:
                     self.error("key on channel %d without room" % chan)
                 entries.append({"chan": chan, "key": field(keys, chan, KEY_W),
-                                "stamp": field(key_stamps, chan, STAMP_W), "pdu": None, "end": None})
+                                "stamp": field(key_stamps, chan, STAMP_W), "frac": field(key_fracs, chan, FRAC_W),
+                                "pdu": None, "end": None})
             if (pdu_valid >> chan) & 1:
                 open_entry = next((entry for entry in entries if entry["pdu"] is None), None)
                 if open_entry is None:
@@ -187,7 +190,7 @@ class EthRx:
         self.frames = []
         self.current = None
 
-    def sample(self, time_ns, epoch):
+    def sample(self, time_ns, time_frac, epoch):
         dut = self.dut
         valid = int(getattr(dut, "eth%d_rx_tvalid" % self.port).value)
         ready = int(getattr(dut, "eth%d_rx_tready" % self.port).value)
@@ -195,7 +198,7 @@ class EthRx:
             return
         stamp = (epoch << 64) | time_ns
         if self.current is None:
-            self.current = {"start": stamp}
+            self.current = {"start": stamp, "frac": time_frac}
         if int(getattr(dut, "eth%d_rx_tlast" % self.port).value):
             self.current["end"] = stamp
             self.frames.append(self.current)
@@ -295,6 +298,7 @@ class Env:
         self.converted = Counter()
         self.errors = []
         self.time_ns = 100000
+        self.time_frac = 0
         self.epoch = 0
         self.step_rate = 0.0
         self.cycle = 0
@@ -320,6 +324,7 @@ class Env:
         dut = self.dut
         dut.init_done.value = 0
         dut.time_ns.value = self.time_ns
+        dut.time_frac.value = self.time_frac
         dut.time_step.value = 0
         dut.cfg_tun_etype.value = self.cfg.etype
         dut.cfg_tun_udp_port.value = self.cfg.udp_port
@@ -335,6 +340,7 @@ class Env:
         dut.rst_n.value = 0
         dut.init_done.value = 0
         dut.time_ns.value = self.time_ns
+        dut.time_frac.value = self.time_frac
         dut.time_step.value = 0
         dut.cfg_tun_etype.value = self.cfg.etype
         dut.cfg_tun_udp_port.value = self.cfg.udp_port
@@ -387,7 +393,9 @@ class Env:
             await RisingEdge(dut.clk)
             self.cycle += 1
             self.time_ns += TIME_STEP_NS + random.randrange(3)
+            self.time_frac = random.getrandbits(FRAC_W)
             dut.time_ns.value = self.time_ns
+            dut.time_frac.value = self.time_frac
             step = random.random() < self.step_rate
             dut.time_step.value = 1 if step else 0
             self.buf.drive()
@@ -395,7 +403,7 @@ class Env:
             self.can.drive()
             await ReadOnly()
             for rx in self.rx:
-                rx.sample(self.time_ns, self.epoch)
+                rx.sample(self.time_ns, self.time_frac, self.epoch)
             self.can.sample(self.time_ns, self.epoch)
             self.buf.sample()
             self.sta.sample()
@@ -515,14 +523,18 @@ class Env:
         if chan < 4:
             times = self.rx[chan].frames[item.frame]
             start, end = times["start"], times["end"]
+            frac = times["frac"]
             stamp32 = item.stamp32 if item.kind == m.KIND_PDU else start & 0xFFFFFFFF
         else:
             accepted = self.can.accepted[source][item.frame]
             start = (accepted["epoch"] << 64) | item.can_stamp
             end = accepted["end"]
+            frac = 0
             stamp32 = item.stamp32
         if entry["stamp"] != start:
             self.error("channel %d start stamp %x, expected %x" % (chan, entry["stamp"], start))
+        if entry["frac"] != frac:
+            self.error("channel %d start fraction %x, expected %x" % (chan, entry["frac"], frac))
         if end_stamp != end:
             self.error("channel %d end stamp %x, expected %x" % (chan, end_stamp, end))
         want = m.desc_word(length, item.kind, item.bus, item.ide, item.ident, item.flags & 1,

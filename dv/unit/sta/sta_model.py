@@ -194,9 +194,9 @@ def signed_diff(a, b):
     return diff - (1 << TIME_W) if diff >> (TIME_W - 1) else diff
 
 
-def rate_time(start_stamp):
+def rate_time(start_stamp, start_frac=0):
     """Time of a start stamp in the rate unit: 48 bits of ns and 16 bits of fraction."""
-    return (start_stamp & ((1 << START_NS_BITS) - 1)) << FRAC_W
+    return ((start_stamp & ((1 << START_NS_BITS) - 1)) << FRAC_W) | start_frac
 
 
 def rate_cost(profile, length):
@@ -208,11 +208,11 @@ def rate_cost(profile, length):
     return profile.cost, profile.cost
 
 
-def rate_check(profile, length, start_stamp, stored):
+def rate_check(profile, length, start_stamp, stored, start_frac=0):
     """Virtual-time bucket: decision and the stored time after it."""
     if profile.mode == RATE_OFF:
         return RateResult(True, stored, "off")
-    t = rate_time(start_stamp)
+    t = rate_time(start_stamp, start_frac)
     cost, tau = rate_cost(profile, length)
     if cost > tau:
         return RateResult(False, stored, "over")
@@ -240,6 +240,7 @@ class Entry:
     index: int
     key: int
     start: int = 0  # start stamp sent with the key
+    frac: int = 0  # fraction of the start stamp
     pdu: tuple = None  # (handle_valid, handle, length, reason)
     end: tuple = None  # (reason, stamp)
     hit: int = None
@@ -355,7 +356,7 @@ def commit(entry, state, profiles, sec_profiles=None, keys_loaded=None):
                 reason = RSN_MAC
     rate = None
     if reason == RSN_NONE:
-        rate = rate_check(profiles[action["rate_prof"]], length, entry.start, state.time(index))
+        rate = rate_check(profiles[action["rate_prof"]], length, entry.start, state.time(index), entry.frac)
         if rate.passed:
             state.set_time(index, rate.stored)
         else:

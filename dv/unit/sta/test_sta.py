@@ -11,6 +11,7 @@ from sta_model import (
     CELL_IDX_W,
     CHAN_CAN,
     ENQ_FIELDS,
+    FRAC_W,
     FRESH_BITS_W,
     FRESH_LEN_W,
     FRESH_MASK,
@@ -123,6 +124,7 @@ class Scripted:
     action: int
     sec: SecPdu = None
     close: bool = True
+    frac: int = 0
 
 
 class MacUnit:
@@ -531,7 +533,7 @@ class StaBench:
     def drive_ingress(self, room):
         key_valid = pdu_valid = end_valid = 0
         keys = pdu_hv = pdu_handle = pdu_len = pdu_reason = 0
-        end_reason = end_stamp = key_stamp = 0
+        end_reason = end_stamp = key_stamp = key_frac = 0
         for ch in self.chans:
             chan = ch.chan
             traffic = ch.traffic
@@ -550,6 +552,7 @@ class StaBench:
                     ch.script.popleft()
                     entry = Entry(chan=chan, index=ch.allocated % ch.depth, key=spec.key)
                     entry.start = spec.start
+                    entry.frac = spec.frac
                     entry.pdu = spec.pdu
                     entry.sec = spec.sec
                     entry.preset = (spec.hit, spec.action)
@@ -561,6 +564,7 @@ class StaBench:
                     key_valid |= 1 << chan
                     keys |= spec.key << (chan * KEY_W)
                     key_stamp |= spec.start << (chan * STAMP_W)
+                    key_frac |= spec.frac << (chan * FRAC_W)
                     pdu_valid |= 1 << chan
                     pdu_hv |= handle_valid << chan
                     pdu_handle |= handle << (chan * CELL_IDX_W)
@@ -590,6 +594,7 @@ class StaBench:
                 key = self.random_key(chan)
                 entry = Entry(chan=chan, index=ch.allocated % ch.depth, key=key)
                 entry.start = self.stamp_fn(chan)
+                entry.frac = random.getrandbits(FRAC_W)
                 ch.allocated += 1
                 ch.pending.append(entry)
                 ch.to_lookup.append(entry)
@@ -598,6 +603,7 @@ class StaBench:
                 key_valid |= 1 << chan
                 keys |= key << (chan * KEY_W)
                 key_stamp |= entry.start << (chan * STAMP_W)
+                key_frac |= entry.frac << (chan * FRAC_W)
             else:
                 atomic = False
 
@@ -632,6 +638,7 @@ class StaBench:
         dut.ing_key_valid.value = key_valid
         dut.ing_key.value = keys
         dut.ing_key_stamp.value = key_stamp
+        dut.ing_key_frac.value = key_frac
         dut.ing_pdu_valid.value = pdu_valid
         dut.ing_pdu_handle_valid.value = pdu_hv
         dut.ing_pdu_handle.value = pdu_handle
@@ -997,6 +1004,7 @@ async def start(dut, seed_offset=0):
         "ing_key_valid",
         "ing_key",
         "ing_key_stamp",
+        "ing_key_frac",
         "ing_pdu_valid",
         "ing_pdu_handle_valid",
         "ing_pdu_handle",
@@ -1263,7 +1271,7 @@ async def stored_time(bench, index):
     return bench.last_read[1]
 
 
-async def send(bench, chan, state_idx, prof, start, length, reason=RSN_NONE):
+async def send(bench, chan, state_idx, prof, start, length, reason=RSN_NONE, frac=0):
     """One entry with a hit on the route; returns the observed and expected reasons."""
     if chan == CHAN_CAN:
         key = make_key(TYPE_CAN, random.randrange(NUM_CAN), random.getrandbits(11))
@@ -1278,6 +1286,7 @@ async def send(bench, chan, state_idx, prof, start, length, reason=RSN_NONE):
             end=(RSN_NONE, random.getrandbits(STAMP_W)),
             hit=HIT_EXACT,
             action=route_action(bench, state_idx, prof),
+            frac=frac,
         )
     )
     await settle(bench, 2)
@@ -1385,6 +1394,45 @@ async def test_rate_boundary(dut):
                     assert after == want_time, f"stored time {after:#x}, expected {want_time:#x}"
                 checked += 1
     assert checked == 36
+    finish(bench)
+
+
+@cocotb.test()
+async def test_rate_fraction(dut):
+    """Start fractions on both sides of a stored time that lies inside a nanosecond."""
+    bench = await start(dut, 11)
+    index = 1100
+    start_ns = 0x0456_789A_BCDE
+    cases = 0
+    for interval in (10 * NS + NS // 2, 37 * NS + NS // 4):
+        profile = Profile(RATE_INTERVAL, interval, 0)
+        bench.set_profile(9, profile)
+        for frac in (0x0001, 0x8000, 0xC000, 0xFFFF):
+            stored = rate_time(start_ns, frac)
+            for offset, want_reason in ((-1, RSN_RATE), (0, RSN_NONE)):
+                await state_command(bench, ST_OP_INIT, index, stored)
+                seen, expected = await send(bench, random.randrange(NUM_CHAN), index, 9, stamp_at(start_ns), 64,
+                                            frac=frac + offset)
+                assert expected.reason == want_reason, (interval, frac, offset, expected.reason)
+                assert seen == want_reason, f"interval {interval:#x} fraction {frac + offset:#x}: reason {seen}"
+                after = await stored_time(bench, index)
+                want_time = stored if want_reason != RSN_NONE else (stored + interval) & TIME_MASK
+                assert after == want_time, f"stored time {after:#x}, expected {want_time:#x}"
+                cases += 1
+
+    # a stored time between the stamp's whole nanosecond and its fraction is late
+    profile = Profile(RATE_BUCKET_PDUS, 3 * NS, 10)
+    bench.set_profile(10, profile)
+    for frac in (0x3000, 0xFFFF):
+        stored = rate_time(start_ns, 0x1000)
+        await state_command(bench, ST_OP_INIT, index, stored)
+        seen, expected = await send(bench, random.randrange(NUM_CHAN), index, 10, stamp_at(start_ns), 8, frac=frac)
+        assert expected.rate.kind == "late", expected.rate.kind
+        assert seen == RSN_NONE, f"fraction {frac:#x}: reason {seen}"
+        after = await stored_time(bench, index)
+        assert after == rate_time(start_ns, frac) + 3 * NS, f"stored time {after:#x}"
+        cases += 1
+    assert cases == 18
     finish(bench)
 
 
