@@ -3,6 +3,7 @@ module cvy_sta_fv (
     key_req,
     key,
     key_stamp,
+    key_frac,
     pdu_req,
     pdu_len,
     pdu_reason,
@@ -16,7 +17,10 @@ module cvy_sta_fv (
     st_op,
     st_index,
     st_fresh,
-    st_rate_time
+    st_rate_time,
+    cnt_req,
+    cnt_index,
+    mac_room
 );
 
   `include "cvy_defs.vh"
@@ -39,6 +43,7 @@ module cvy_sta_fv (
   input wire [LANES-1:0] key_req;
   input wire [LANES*KEY_W-1:0] key;
   input wire [LANES*STAMP_W-1:0] key_stamp;
+  input wire [NUM_CHAN*FRAC_W-1:0] key_frac;
   input wire [LANES-1:0] pdu_req;
   input wire [LANES*LEN_W-1:0] pdu_len;
   input wire [LANES*REASON_W-1:0] pdu_reason;
@@ -53,6 +58,9 @@ module cvy_sta_fv (
   input wire [STATE_IDX_W-1:0] st_index;
   input wire [FRESH_W-1:0] st_fresh;
   input wire [RATE_TIME_W-1:0] st_rate_time;
+  input wire cnt_req;
+  input wire [STATE_IDX_W-1:0] cnt_index;
+  input wire [NUM_CHAN-1:0] mac_room;
 
   // one reset pulse at the start
   reg  started = 1'b0;
@@ -91,6 +99,7 @@ module cvy_sta_fv (
   wire [LANES-1:0] end_want = pump ? {1'b1, 1'b0} : end_req;
   wire lk_take = pump ? PUMP_LOOKUP : lk_ready;
   wire st_want = !pump && st_req;
+  wire cnt_want = !pump && cnt_req;
   wire [LANES*KEY_W-1:0] key_data = pump ? {(LANES * KEY_W) {1'b0}} : key;
   wire [LANES*STAMP_W-1:0] key_stamp_data = pump ? {(LANES * STAMP_W) {1'b0}} : key_stamp;
   wire [LANES*LEN_W-1:0] pdu_len_data = pump ? {(LANES * LEN_W) {1'b0}} : pdu_len;
@@ -98,7 +107,8 @@ module cvy_sta_fv (
   wire [LANES*REASON_W-1:0] end_reason_data = pump ? {(LANES * REASON_W) {1'b0}} : end_reason;
   wire [LANES*STAMP_W-1:0] end_stamp_data = pump ? {(LANES * STAMP_W) {1'b0}} : end_stamp;
   wire [HIT_W-1:0] rsp_hit_data = pump ? HIT_NONE : rsp_hit;
-  wire [ACT_W-1:0] rsp_action_data = pump ? {ACT_W{1'b0}} : rsp_action;
+  wire [ACT_W-1:0] rsp_action_data = pump ? {ACT_W{1'b0}} :
+      (rsp_action & ~({{(ACT_W - PROF_W) {1'b0}}, {PROF_W{1'b1}}} << ACT_SEC_PROF_LSB));
 
   // arbitrary constants, held: the lookup latency (1 to LATENCY_MAX) and
   // the one entry whose data is followed to its outcome
@@ -131,6 +141,7 @@ module cvy_sta_fv (
   wire lkp_rsp_valid;
   wire [TAG_W-1:0] lkp_rsp_tag;
   wire csr_st_valid;
+  wire cnt_take;
   wire sta_st_ready;
   wire sta_st_done;
   wire [FRESH_W-1:0] sta_st_rd_fresh;
@@ -158,9 +169,14 @@ module cvy_sta_fv (
       .cfg_rate_mode({(NUM_PROF * RATE_MODE_W) {1'b0}}),
       .cfg_rate_cost({(NUM_PROF * RATE_COST_W) {1'b0}}),
       .cfg_rate_burst({(NUM_PROF * RATE_BURST_W) {1'b0}}),
+      .cfg_sec_mac_len({(NUM_PROF * MAC_LEN_W) {1'b0}}),
+      .cfg_sec_fresh_len({(NUM_PROF * FRESH_LEN_W) {1'b0}}),
+      .cfg_sec_fresh_bits({(NUM_PROF * FRESH_BITS_W) {1'b0}}),
+      .cfg_sec_window({(NUM_PROF * WINDOW_W) {1'b0}}),
       .ing_key_valid(ing_key_valid),
       .ing_key(ing_key),
       .ing_key_stamp(ing_key_stamp),
+      .ing_key_frac(key_frac),
       .ing_pdu_valid(ing_pdu_valid),
       .ing_pdu_handle_valid(ing_pdu_handle_valid),
       .ing_pdu_handle(ing_pdu_handle),
@@ -185,6 +201,13 @@ module cvy_sta_fv (
       .csr_st_fresh(st_fresh),
       .csr_st_rate_time(st_rate_time),
       .sta_st_done(sta_st_done),
+      .csr_cnt_snap(1'b0),
+      .csr_cnt_rd_valid(cnt_take),
+      .csr_cnt_rd_index(cnt_index),
+      .sta_cnt_swap(),
+      .sta_cnt_rd_done(),
+      .sta_cnt_rd_accept(),
+      .sta_cnt_rd_drop(),
       .sta_st_rd_fresh(sta_st_rd_fresh),
       .sta_st_rd_rate_time(sta_st_rd_rate_time),
       .sta_st_rd_gen(sta_st_rd_gen),
@@ -201,7 +224,34 @@ module cvy_sta_fv (
       .sta_ev_accept(sta_ev_accept),
       .sta_ev_reason(sta_ev_reason),
       .sta_ev_source(sta_ev_source),
-      .sta_ev_state_idx(sta_ev_state_idx)
+      .sta_ev_state_idx(sta_ev_state_idx),
+      .sta_mac_req_valid(),
+      .sta_mac_req_chan(),
+      .sta_mac_req_tag(),
+      .sta_mac_req_replay(),
+      .sta_mac_req_handle(),
+      .sta_mac_req_len(),
+      .sta_mac_req_mac_len(),
+      .sta_mac_req_fresh_len(),
+      .sta_mac_req_fresh_bits(),
+      .sta_mac_req_window(),
+      .sta_mac_req_key_idx(),
+      .sta_mac_req_data_id(),
+      .sta_mac_req_ref(),
+      .mac_req_room(mac_room),
+      .mac_res_valid(1'b0),
+      .mac_res_chan({CHAN_W{1'b0}}),
+      .mac_res_tag({TAG_W{1'b0}}),
+      .mac_res_replay(1'b0),
+      .mac_res_pass(1'b0),
+      .mac_res_reason({REASON_W{1'b0}}),
+      .mac_res_fresh({FRESH_W{1'b0}}),
+      .mac_res_ref({FRESH_W{1'b0}}),
+      .mac_cand_valid(1'b0),
+      .mac_cand_chan({CHAN_W{1'b0}}),
+      .mac_cand_tag({TAG_W{1'b0}}),
+      .mac_cand_fresh({FRESH_W{1'b0}}),
+      .mac_cand_use(1'b0)
   );
 
   // per driven channel: entries allocated, completed by a PDU message,
@@ -283,11 +333,15 @@ module cvy_sta_fv (
   assign lkp_rsp_valid = lk_line_valid[latency_tap];
   assign lkp_rsp_tag   = lk_line_tag[latency_tap*TAG_W+:TAG_W];
 
-  // state commands one at a time, as the register unit issues them
+  // state commands and counter reads one at a time, as the register unit
+  // issues them. The counters are cut, so a read counts as done once it
+  // leaves the commit pipeline.
   reg  st_busy;
+  reg  cnt_busy;
   wire st_take = csr_st_valid && sta_st_ready;
 
-  assign csr_st_valid = st_want && !st_busy;
+  assign csr_st_valid = st_want && !st_busy && !cnt_busy;
+  assign cnt_take = cnt_want && !st_want && !st_busy && !cnt_busy;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -296,6 +350,16 @@ module cvy_sta_fv (
       st_busy <= 1'b1;
     end else if (sta_st_done) begin
       st_busy <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cnt_busy <= 1'b0;
+    end else if (cnt_take) begin
+      cnt_busy <= 1'b1;
+    end else if (u_dut.count_read_s8) begin
+      cnt_busy <= 1'b0;
     end
   end
 

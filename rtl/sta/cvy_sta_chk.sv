@@ -319,6 +319,16 @@ module cvy_sta_chk (
   a_command_done :
   assert property (csr_st_valid && sta_st_ready |-> ##COMMIT_LATENCY sta_st_done);
 
+  // outcomes of a channel in allocation order, none without a key
+  a_outcome_order :
+  assert property (retire_valid |-> retire_chan < NUM_CHAN &&
+                   int'(retire_entry) == retired[retire_chan] % depth_of(int'(retire_chan)))
+  else $error("channel %0d gives the outcome of entry %0d", $sampled(retire_chan),
+              $sampled(retire_entry));
+
+  a_outcome_allocated :
+  assert property (retire_valid |-> retired[retire_chan] < keys[retire_chan]);
+
   a_done_command :
   assert property (sta_st_done |-> $past(csr_st_valid && sta_st_ready, COMMIT_LATENCY));
 

@@ -6,6 +6,7 @@ module cvy_sta_state_chk (
     valid_s6,
     init_s6,
     index_s6,
+    gen_s6,
     rate_s6,
     pass_s6,
     gen_ok_s6,
@@ -16,9 +17,14 @@ module cvy_sta_state_chk (
     rate_write_s6,
     fresh_write_s6,
     cost_s6,
+    limit_s6,
+    ceiling_s6,
     restart_s6,
     current_s6,
     next_s6,
+    valid_s7,
+    index_s7,
+    value_s7,
     ram_wr_en,
     ram_wr_addr,
     ram_wr_data
@@ -36,6 +42,7 @@ module cvy_sta_state_chk (
   input wire valid_s6;
   input wire init_s6;
   input wire [STATE_IDX_W-1:0] index_s6;
+  input wire [GEN_W-1:0] gen_s6;
   input wire rate_s6;
   input wire pass_s6;
   input wire gen_ok_s6;
@@ -46,9 +53,14 @@ module cvy_sta_state_chk (
   input wire rate_write_s6;
   input wire fresh_write_s6;
   input wire [PROD_W-1:0] cost_s6;
+  input wire [RATE_TIME_W-1:0] limit_s6;
+  input wire [RATE_TIME_W-1:0] ceiling_s6;
   input wire [RATE_TIME_W-1:0] restart_s6;
   input wire [STATE_W-1:0] current_s6;
   input wire [STATE_W-1:0] next_s6;
+  input wire valid_s7;
+  input wire [STATE_IDX_W-1:0] index_s7;
+  input wire [STATE_W-1:0] value_s7;
   input wire ram_wr_en;
   input wire [STATE_IDX_W-1:0] ram_wr_addr;
   input wire [STATE_W-1:0] ram_wr_data;
@@ -64,6 +76,11 @@ module cvy_sta_state_chk (
   wire [RATE_TIME_W-1:0] time_step = time_after - time_before;
   wire rate_write = valid_s6 && !init_s6 && rate_write_s6;
   wire fresh_write = valid_s6 && !init_s6 && fresh_write_s6;
+
+  // Rate rule on the route's own word. An idle route (time above the
+  // ceiling) passes, because the rate stage sends no cost above the burst.
+  wire [RATE_TIME_W-1:0] shadow_time = shadow_value[STATE_TIME_LSB+:RATE_TIME_W];
+  wire rate_ref = ($signed(shadow_time - ceiling_s6) > 0) || ($signed(shadow_time - limit_s6) <= 0);
 
   // the stand check in another form: V - 1 - L modulo 2^64 is below 2^F
   wire [FRESH_W-1:0] stored_fresh = current_s6[STATE_FRESH_LSB+:FRESH_W];
@@ -97,6 +114,20 @@ module cvy_sta_state_chk (
             shadow_value
         )
     );
+
+  // the word returned to the commit pipeline is the route's state after the operation
+  a_value :
+  assert property (valid_s7 |-> value_s7 === shadow[index_s7])
+  else $error("state %0d returned %h", $sampled(index_s7), $sampled(value_s7));
+
+  // a read command carries no generation, so its check may be unknown
+  a_gen_check :
+  assert property (valid_s6 && !init_s6 |->
+                   gen_ok_s6 === (shadow_value[STATE_GEN_LSB+:GEN_W] == gen_s6));
+
+  a_rate_check :
+  assert property (valid_s6 && rate_s6 |-> pass_s6 == rate_ref)
+  else $error("rate check of state %0d is %0d", $sampled(index_s6), $sampled(pass_s6));
 
   a_no_ops_in_sweep :
   assert property (!init_done |-> !valid_s6);
@@ -180,6 +211,7 @@ bind cvy_sta_state cvy_sta_state_chk u_cvy_sta_state_chk (
     .valid_s6(valid_s6),
     .init_s6(init_s6),
     .index_s6(index_s6),
+    .gen_s6(gen_s6),
     .rate_s6(rate_s6),
     .pass_s6(pass_s6),
     .gen_ok_s6(gen_ok_s6),
@@ -190,9 +222,14 @@ bind cvy_sta_state cvy_sta_state_chk u_cvy_sta_state_chk (
     .rate_write_s6(rate_write_s6),
     .fresh_write_s6(fresh_write_s6),
     .cost_s6(cost_s6),
+    .limit_s6(limit_s6),
+    .ceiling_s6(ceiling_s6),
     .restart_s6(restart_s6),
     .current_s6(current_s6),
     .next_s6(next_s6),
+    .valid_s7(valid_s7),
+    .index_s7(index_s7),
+    .value_s7(value_s7),
     .ram_wr_en(ram_wr_en),
     .ram_wr_addr(ram_wr_addr),
     .ram_wr_data(ram_wr_data)
