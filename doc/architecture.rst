@@ -55,8 +55,8 @@ Units
        and the table command port.
    * - ``cvy_sta``
      - The per-channel reorder queues, the lookup request arbiter, the
-       round-robin commit, and the route state memory with its three-cycle
-       read-modify-write pipeline.
+       round-robin commit, the route state memory with its three-cycle
+       read-modify-write pipeline, and the route counters.
    * - ``cvy_rel``
      - The release path into the per-egress enqueue ports.
    * - ``cvy_egr``
@@ -139,10 +139,11 @@ key, PDU, end.
 
    * - message
      - rule
-   * - key (``ing_key_valid``, ``ing_key``, ``ing_key_stamp``)
+   * - key (``ing_key_valid``, ``ing_key``, ``ing_key_stamp``,
+       ``ing_key_frac``)
      - Allocates the channel's next reorder entry and records the key and
-       the start stamp. Sent only in a cycle where ``sta_room`` of that
-       channel is high, which guarantees a free entry.
+       the start stamp with its fraction. Sent only in a cycle where
+       ``sta_room`` of that channel is high, which guarantees a free entry.
    * - PDU (``ing_pdu_*``)
      - Completes the oldest entry of the channel that has no PDU message
        yet: handle and whether one was stored, length in bytes, and an
@@ -178,15 +179,70 @@ Commit
 ~~~~~~
 
 An entry is ready when its lookup result, its PDU message and its end
-message are in. The heads of the five queues are committed round robin, one
-per cycle. At commit the outcome is decided:
+message are in, the MAC request walk of its channel has passed it, and it
+has no MAC request open and no new prediction pending. The heads of the five
+queues are committed round robin, one per cycle. At commit the outcome is
+decided in the order of the interface specification:
 
 - an ingress reason other than ``RSN_NONE`` drops the entry with that
   reason;
 - a lookup without a hit drops it as no route;
 - the destination set is the action's bitmap, with the CAN bits cleared for
   an Ethernet frame; an empty set drops the entry as no route;
-- otherwise the entry is accepted.
+- a route generation other than the stored one drops it as route replaced;
+- a secured PDU is dropped with the result's reason when the MAC unit found
+  it too short or its key not loaded, and as MAC when its data was not
+  stored, because it was then never sent to the MAC unit;
+- a secured PDU whose MAC result does not stand is not committed but
+  replayed (below), and otherwise it is dropped as freshness or MAC when
+  those checks fail;
+- the rate check drops it as rate;
+- otherwise the entry is accepted, and a secured PDU sets the route's
+  freshness to its candidate in the same write as the rate time.
+
+A CAN PDU is secured when its lookup hit an action with a security profile
+other than zero. Each channel has a request walk that passes its entries in
+arrival order once their lookup result and PDU message are in, one plain
+entry per cycle. A secured PDU with stored data stops the walk until its
+request has been taken. Its reference is searched in flops over the
+channel's reorder entries: every older uncommitted secured entry of the
+same state index must have its candidate, and the candidate of the youngest
+one whose ``mac_cand_use`` was set is the reference. When there is none,
+the committed freshness is read through the state pipeline as a read
+operation, which takes one commit slot like a state command and sees every
+commit ahead of it by forwarding.
+
+Requests leave one per cycle from a register, replays first. Because
+``mac_req_room`` is a lane count that falls only through accepted requests,
+a channel whose room was high in the previous cycle still has room, unless
+it was sent a request in that cycle, and it is then skipped for one cycle.
+
+The commit check uses the committed freshness ``L`` after forwarding, the
+candidate ``V`` and the number of received bits ``F`` of the request. The
+MAC result stands when ``V - 2^F <= L < V`` modulo 2^64. ``V - 2^F``,
+``V - window`` and the masks of ``F`` are formed before the state read, so
+the modify stage compares only: the stand check is two masked equalities
+of the bits above ``F`` and a compare of the bits below, and because ``V -
+L`` is then at most 2^32, the window check is the sign of ``L - (V -
+window)`` over 34 bits.
+
+A result that does not stand sends the entry back to the head of its
+queue. The younger entries of its channel in the commit pipeline are
+cancelled, one of them in the modify stage writing back the value it read,
+and are granted again later. The entry is requested again with the replay
+bit and reference ``L`` and commits when that result is in. The queue room
+counts an entry until its outcome, not its grant, so the cancelled entries
+keep their places.
+
+When a secured PDU whose candidate was usable is dropped at commit or
+replays, the younger uncommitted secured PDUs of its state index in the
+channel, which may have been predicted through it, are marked for a new
+prediction and their candidates are no longer used. Each of them, oldest
+first and once its open result is in, is searched again as above and
+requested again with the replay bit, so their MACs are computed again in
+parallel lanes instead of one replay after another at the head. A marked
+PDU that is already in the commit pipeline keeps its result and goes
+through the commit check.
 
 For an entry with a stored handle, ``sta_ref_*`` writes the handle's
 reference count: the number of destinations for an accepted entry, zero for
@@ -194,6 +250,55 @@ a drop, which frees the cells at once. An accepted entry leaves on
 ``sta_out_*`` with its destination set, its enqueue entry, its release mode
 and its end stamp. Every commit, accepted or dropped, is reported on
 ``sta_ev_*``.
+
+Route counters
+~~~~~~~~~~~~~~
+
+The route counters follow the commit in a read-modify-write pipeline of
+their own, one operation per cycle. An outcome with a lookup hit leaves the
+outcome stage (s7) as an update of its state index, which reads in s8,
+increments the accept or the drop half of a 64-bit word in s9 and writes it
+in s10. Each bank is a one-read, one-write RAM of 4,184 words, swept to zero
+after reset beside the route state. An update reads the live bank, and
+values still in s10 or being written are forwarded when both the bank and
+the index match, so back-to-back updates of one route count at full rate.
+
+A snapshot request (``csr_cnt_snap``) flips the live bank between two
+updates in s8, and ``sta_cnt_swap`` is raised for one cycle together with
+the first ``sta_ev_*`` event that counts in the new bank. The register unit
+swaps its own banks on that pulse, so both split the outcomes at the same
+commit. A route read (``csr_cnt_rd_*``) takes a commit slot like a state
+command, after it in priority, travels the commit pipeline as a state read
+and enters the counter pipeline in s8 as a read of the shadow bank that
+writes zero. The counts return on ``sta_cnt_rd_*`` three cycles later. An
+update of the old bank still in flight at a swap reaches such a read through
+forwarding, because the forwarding compares the bank.
+
+Global counters
+~~~~~~~~~~~~~~~
+
+The register unit keeps the global counters in the same scheme, in 75
+words of two 32-bit halves per bank (frames and bytes of one port share a
+word). Every unit reports its events to the register unit, which forms one
+increment per word and cycle. Several events can reach one word in a cycle
+(up to 20 transmit drops), so events are not queued one by one. Each word
+has a pending count per bank instead, and a scan visits the 150 pending
+counts in turn and moves a non-zero one into the read-modify-write pipeline
+of the counter memory, at most one per cycle. A count therefore waits at
+most 150 cycles, plus one cycle for each shadow read meanwhile, which is at
+most one in three cycles. At 20 increments per cycle and 8 bytes per cycle
+and port, plus one whole frame of up to 65,535 bytes, the pending counts
+of 13 bits and the pending bytes of 17 bits cannot overflow, which a
+checker confirms.
+
+Frames are counted by monitors on the port handshakes, so the register
+unit sees a frame whole without the ingress or egress units. An increment
+takes the bank that is live in the cycle it is formed, and the register
+unit swaps its live bank on ``sta_cnt_swap``, delayed as far as the
+outcome events, so outcomes split at the same commit in both units. A
+snapshot stays busy until the pending counts of the old bank are zero. A
+shadow read is decoded in the setup phase of its transfer and goes ahead of
+the scan, so its count leaves the counter memory in the first access cycle.
 
 Release and egress
 ~~~~~~~~~~~~~~~~~~
@@ -208,14 +313,272 @@ decrements the reference count once and is reported on ``egr_drop_valid``.
 response, and responses come back in request order. Each destination
 decrements the reference count once, when it has sent the frame or dropped
 it. A PDU packed into a tunnel frame is decremented when that tunnel frame
-has been sent or dropped. All destinations share ``egr_ref_dec_*``, which
+has been sent or dropped. Each Ethernet port ends in a two-entry output
+register, so ``eth_tx_tready`` drives only flops. All destinations share
+``egr_ref_dec_*``, which
 carries a handle and a count from 1 to 20 (``egr_ref_dec_count``), and the
-buffer subtracts the count in one step. In each cycle ``cvy_egr`` takes one
-destination's pending decrement together with every other destination's
-pending decrement of the same handle, so a frame that many full queues drop
-at once costs one transfer. A destination whose pending handle has already
-been decremented by others is taken first, so that it falls back in step
-with them. The cells return to the free list when the count reaches zero.
+buffer subtracts the count in one step. The cells return to the free list
+when the count reaches zero.
+
+Decrements wait in a pending table of one bit per handle and destination
+(4,096 x 20 bits in flops). A destination sets its bit in the cycle after it
+drops the frame or has sent it, and a CAN bus can set one bit for a drop and
+one for a sent frame in the same cycle. A destination decrements a handle
+once, and the handle is not stored again before that decrement has reached
+the buffer, so a bit is never set twice. The table thus takes every
+decrement when it occurs and cannot overflow under any load, however far
+apart the destinations see the same frame. No destination waits for the
+decrement port.
+
+A drain reads the row of one handle per cycle, clears it in the same cycle
+and sends the handle with the number of bits set as its count. Every
+decrement of the handle that has arrived by then leaves in one transfer, and
+a handle that waits longer collects more of them, so merging improves as
+the buffer port falls behind. The handles are in 64 groups of 64. The drain
+picks a group with a set bit round robin, then the next set handle of that
+group after the one it took last, so every waiting handle is taken within
+a bounded number of reads. The round-robin mask follows the pick a cycle
+late to keep it off the arbiter's path, so a group is often picked twice in
+a row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - pick
+     - a group from the registered vector of groups with a set bit, if the
+       output queue has room for every decrement in flight
+   * - view
+     - the handles of that group with a set bit
+   * - find
+     - the next such handle, skipping the two taken in the last two cycles
+       whose rows are not yet cleared in the view
+   * - read
+     - the row is read and cleared at one edge, so a bit set at that edge
+       stays for the next read
+   * - merge, count
+     - the row's bits and their count, into an output queue of eight
+       entries that feeds ``egr_ref_dec_*``
+
+Release calendar
+~~~~~~~~~~~~~~~~
+
+``cvy_rel`` keeps every held outcome in one of 160 calendar FIFOs, one per
+source port and delay class, and moves it shortly before it is due into a
+release FIFO of each of its destinations. The release FIFOs are read in due
+order, one entry per egress and cycle.
+
+The sources are split into four source groups by the two low bits of the
+port number, so that each group contains one Ethernet port and four CAN
+buses (40 calendar FIFOs). Every group has its own arrays, free list, head
+tree and mover, and moves one entry per cycle independently of the others.
+Each egress has one release FIFO per group and one hold FIFO for immediate
+outcomes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - structure
+     - size
+     - contents
+   * - entry array, per group
+     - 1,024 x 118 bits
+     - due tag, destination set, enqueue entry
+   * - link array, per group
+     - 1,024 x 30 bits
+     - address and due tag of the next entry of the same FIFO
+   * - FIFO registers, per group
+     - 40 x 41 bits
+     - entry count, head address and due tag, tail address
+   * - free list, per group
+     - 1,024 x 10 bits
+     - entries given back by the mover, behind a counter of never used ones
+   * - release FIFO, per egress and group
+     - 64 x 98 bits
+     - due tag and enqueue entry, four words ahead of the array in a ring
+   * - hold FIFO, per egress
+     - 256 x 78 bits
+     - immediate outcomes waiting for their egress
+
+The due tag is the step epoch of the end stamp and the due time modulo
+2^18 ns. Due times are compared as differences modulo 2^18, which is far
+beyond the longest delay.
+
+Pipeline
+^^^^^^^^
+
+The unit registers the low 18 bits of ``time_ns`` and the epoch once (the
+time stage). Every leaf key and every release key is computed from this
+register, and the time step of the cycle (the difference between the input
+and the register, limited to 0 to 7) is registered beside the keys. The
+step is formed from the four low bits and a compare of the others, and it
+is zero in the cycle of a jump.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - s1
+     - outcome registered, class delay selected, source group and FIFO
+       number formed
+   * - s2
+     - due time (end stamp plus delay) registered. A delayed outcome of the
+       current epoch takes a free entry of its group, is written to the
+       entry array and linked behind its FIFO's tail, or becomes the head of
+       an empty FIFO. Anything else goes on as an immediate outcome.
+   * - leaf
+     - key per calendar FIFO, the nanoseconds until its head is due
+       (clamped to 0 to 1,023) and a bit that marks a FIFO under the mover,
+       or none for an empty FIFO or a head of an older epoch
+   * - tree (3 stages)
+     - smallest key of the group's 40 leaves, with its FIFO number
+   * - pick
+     - the tree's result or the first FIFO of the flush vector, checked
+       against the FIFO registers and registered with the head's address
+   * - issue
+     - the mover reads the entry and link arrays at a head (from the tree)
+       or at the next entry of its chain
+   * - move
+     - the entry is given back to the free list and registered for the
+       release FIFOs of its destinations, and the link names the next entry
+   * - push
+     - the entry is written into each release FIFO
+   * - release key
+     - per release FIFO and for each word of its ring, the due time minus
+       the time stage (signed, limited to -1,024 to 1,023), or -1,024 for an
+       older epoch
+   * - enqueue
+     - per egress, the due head with the smallest key is popped into the
+       enqueue register. With none due, or with a full hold FIFO, the
+       oldest waiting immediate outcome goes
+
+An immediate outcome reaches the enqueue register three cycles after it is
+offered when its egress is idle. A head is due when its key does not
+exceed the registered time step, that is when its due time has been
+reached by the time that the unit sees in that cycle. A held entry is
+therefore in the enqueue register at the edge after the first edge whose
+time has reached its due time, when its egress is idle.
+
+Immediate outcomes wait in the hold FIFO of their egress while due held
+entries take it. The hold FIFO counts as full from 254 entries, with the
+flag registered from its count, and a full hold FIFO takes the egress
+ahead of the release FIFOs. It then loses at least as many entries as it
+gains, so it never overflows and no outcome is dropped. The held entries
+due at that egress wait meanwhile and leave late.
+
+Mover
+^^^^^
+
+The mover picks the tree's result when its key is below the window of
+128 ns, the FIFO is not under the mover, and the FIFO's head has not been
+written for five cycles, so that the tree has seen it. A newer head is
+skipped, because taking it could overtake a head of another FIFO. The pick
+is issued in the next cycle if the group's release FIFOs have room and no
+chain goes on.
+
+A FIFO under the mover keeps showing the due time at which it was taken,
+with its marking bit set, until its new head is in its leaf. This bounds
+the entries behind it, so the tree offers no head due after them in the
+meantime. A marked result is not taken, and a ready head of the same due
+time sorts ahead of it. The tree thus offers a new FIFO about every six
+cycles, which limits how many separate due times a group can move.
+
+After a take, the mover reads the next entry of the same FIFO in every
+cycle without waiting for the decision, and the read counts only if the
+chain goes on. The link is read only while the FIFO's count shows an entry
+behind the one under the mover, so the mover never reads past the tail,
+where a link is stale and its tag can match by chance. With such an entry,
+the chain goes on while the next entry has the same due tag (the PDUs of
+one tunnel frame), or while both are of an older epoch and no current head
+is due within 48 ns. When the chain stops, the FIFO's head registers are
+loaded from the registered link one cycle later. The FIFO still holds the
+entry that the link names, so no arrival can become its head in that
+cycle. A chain that runs out of entries leaves the head registers as they
+are, and the next arrival becomes the head. A chain that stops while its
+FIFO holds more entries costs one cycle for the speculative read. The
+checkers keep their own map of the entries in use and assert that the head
+of every FIFO outside the mover names one. A pick due within 48 ns is kept over that cycle, because
+its FIFO is marked as under the mover and the tree cannot offer it again
+at once.
+
+The count of each calendar FIFO decides whether it is empty. An arrival
+compares against the count less the entry that the mover moves in that
+cycle, so an arrival either links behind an entry that stays or becomes the
+head, never both. A link written in the cycle that the mover reads the same
+address is forwarded from a register, because the array returns the old
+word.
+
+Ordering rule
+^^^^^^^^^^^^^
+
+Every entry reaches the unit at least 150 ns before it is due (the lead),
+and the mover takes no entry earlier than 128 ns before it is due. An
+arrival is visible to the mover's tree eight cycles (13 ns) after it is
+offered. Every entry already moved is therefore due no later than any
+entry still to come, and each mover takes heads in order of due time. As a
+result, within one epoch, an entry pushed into a release FIFO behind an
+entry that is not yet due has a due time no earlier than that entry's. The
+checkers assert this property for every release FIFO and every mover, and
+the formal harness checks it for a mover.
+
+The per-egress choice of the smallest key among the four release FIFOs
+makes each egress serve its entries in due order, so an entry waits only
+for entries at the same egress that are due no later than it.
+
+Time steps
+^^^^^^^^^^
+
+An outcome whose stamp carries an older epoch than the time stage is
+released at once. Release FIFO heads of an older epoch are due at once
+and go ahead of current heads. Calendar FIFOs whose head is of an older
+epoch are marked in a flush vector per group. When the tree offers no
+current head due within 48 ns, the mover takes the first marked FIFO and
+runs through its consecutive older entries at one per cycle, so each group
+drains its held entries at one per cycle, four per cycle over the unit.
+A current head due within 48 ns stops the chain and takes the mover first,
+so the flush does not hold the new epoch back. An older entry pushed
+behind such an entry waits for it at most 48 ns. A full group drains in
+about 1,100 cycles, and no more than two further steps may come meanwhile,
+because the epoch is two bits wide.
+
+Capacities
+^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - limit
+     - value
+     - when exceeded
+   * - held entries per group
+     - 1,024
+     - the outcome is released at once as an immediate outcome
+   * - entries of one group due within the window of 128 ns, over all its
+       FIFOs
+     - about 60
+     - later ones are moved after their due time and leave late, by about
+       one cycle for each entry beyond the limit
+   * - separate due times of one group
+     - one per six cycles on average over the window
+     - later ones are moved after their due time and leave late
+   * - entries in a release FIFO
+     - 56 (of 64)
+     - the group's mover stops until that FIFO drains, which delays the
+       group's other egresses
+   * - immediate outcomes waiting at an egress
+     - 254 (of 256)
+     - the hold FIFO takes the egress ahead of due held entries, which
+       leave late
+   * - lead of an arriving entry
+     - 150 ns
+     - the entry can wait behind entries due after it, for at most the
+       lead it lacks
+
+Thirty-two PDUs from each Ethernet port due together (128 entries) take 32
+cycles of each group's mover and reach the release FIFOs before their due
+time.
 
 Initialization
 ~~~~~~~~~~~~~~
@@ -370,20 +733,25 @@ calendar slot of its lane for its result.
      - ``V`` may serve as a prediction: the PDU is long enough, its key is
        loaded and ``V - ref`` does not exceed the window
 
-The candidate is known a few cycles after the PDU's cells have been read,
-long before its MAC. ``cvy_sta`` sends a secured PDU's request only when
-every older uncommitted secured PDU of the same state index in its channel
-has its candidate, and predicts the reference from the youngest of those
+A candidate is sent 8 cycles after the buffer response of the PDU's last
+cell, long before its MAC. The lane stores the value and the window check
+with it. Once all cells of the PDU are in, the lane issues the blocks that
+hold only data ID and payload. The first block that holds freshness bytes
+waits for the candidate, which comes 6 cycles after the lane's last cell is
+recorded and thus before the lane's next turn. A lane therefore does not skip
+a turn within a PDU, and the result follows the candidate by at least one
+block pass. A PDU that reads no cell gets its candidate, with
+``mac_cand_use`` low and ``mac_cand_fresh`` zero, in a cycle without a cell
+response, and takes its result slot only after it. ``cvy_sta`` sends a
+secured PDU's request only when every older uncommitted secured PDU of the
+same state index in its channel has its candidate, and predicts the reference from the youngest of those
 whose ``mac_cand_use`` was set, or from the committed freshness when there
 is none. Same-route PDUs are therefore requested a few cycles apart, while
 their MACs run in parallel lanes.
 
-The frame buffer has one read port. ``cvy_buf_rdmux`` shares it between
-the egress (``egr_rd_*``) and the MAC unit (``mac_rd_*``), alternating when
-both wait, and returns each response to its requester. It does not change
-the buffer's ports or the order of the egress responses.
+The MAC unit reads cells through a read port of its own.
 
-.. list-table:: Frame buffer read port
+.. list-table:: Frame buffer read port of ``cvy_mac``
    :header-rows: 1
 
    * - signal
@@ -408,6 +776,49 @@ the buffer's ports or the order of the egress responses.
 The second cell of a PDU is requested when the first returns, from its
 link, and goes ahead of first cells waiting for the port.
 
+The frame buffer has one read port. ``cvy_buf_rdmux`` shares it between
+the egress and the MAC unit. When both wait, their requests are taken in
+turn, and a request that the buffer has not taken is offered again
+unchanged. The buffer answers in request order, so the mux records the
+requester of each read it passes on in a FIFO of eight entries and routes
+every response by the oldest entry. The egress responses thus keep their
+order. The mux holds requests back while eight reads are in flight, which
+the buffer's read pipeline (at most five) never reaches. The ports of
+``cvy_buf`` and ``cvy_egr`` stay as they are, and the top connects the
+buffer's read port to the ``mux_rd_req_*``, ``buf_rd_req_ready`` and
+``buf_cell_rsp_*`` signals.
+
+.. list-table:: ``cvy_buf_rdmux`` ports
+   :header-rows: 1
+
+   * - signals
+     - width
+     - meaning
+   * - ``egr_rd_req_valid``, ``egr_rd_req_ready``, ``egr_rd_req_cell``,
+       ``egr_rd_req_tag``
+     - 1, 1, 12, 6
+     - egress read request, as at the buffer
+   * - ``buf_rd_rsp_valid``, ``buf_rd_rsp_tag``, ``buf_rd_rsp_data``,
+       ``buf_rd_rsp_next``
+     - 1, 6, 256, 12
+     - egress response, in request order
+   * - ``mac_rd_req_valid``, ``mac_rd_req_ready``, ``mac_rd_req_cell``,
+       ``mac_rd_req_tag``
+     - 1, 1, 12, 6
+     - MAC unit read request
+   * - ``buf_mac_rsp_valid``, ``buf_mac_rsp_tag``, ``buf_mac_rsp_data``,
+       ``buf_mac_rsp_next``
+     - 1, 6, 256, 12
+     - MAC unit response
+   * - ``mux_rd_req_valid``, ``buf_rd_req_ready``, ``mux_rd_req_cell``,
+       ``mux_rd_req_tag``
+     - 1, 1, 12, 6
+     - request to the buffer's ``egr_rd_req_*`` port
+   * - ``buf_cell_rsp_valid``, ``buf_cell_rsp_tag``, ``buf_cell_rsp_data``,
+       ``buf_cell_rsp_next``
+     - 1, 6, 256, 12
+     - response from the buffer's ``buf_rd_rsp_*`` port
+
 .. list-table:: Key load from ``cvy_csr``
    :header-rows: 1
 
@@ -425,17 +836,20 @@ link, and goes ahead of first cells waiting for the port.
      - AES-128 key, first key byte in bits 127:120
    * - ``mac_key_done``
      - 1
-     - one cycle when the key is stored
+     - one cycle, in which the key is written
 
-A key load encrypts the zero block in a calendar slot that its lane leaves
-idle and stores ``K1`` beside the key. Keys cannot be read back. A lane
-copies its key and ``K1`` when it takes a request, so a request accepted in
-the cycle of ``mac_key_done`` or later uses the new key, and one accepted
-earlier uses the old key throughout. A key load can wait while every lane
-issues in every slot.
+A key load encrypts the zero block and stores ``K1`` beside the key. It
+takes the next calendar slot, whatever that slot's lane is doing. A lane in
+the middle of a PDU keeps the chain value that returns in the lost slot and
+issues its block one turn later, so a load costs one lane one turn.
+``mac_key_done`` is high 29 cycles after the cycle of ``csr_key_valid``,
+under any load. Keys cannot be read back. A lane copies its key and ``K1``
+when it takes a request, so a request accepted in the cycle of
+``mac_key_done`` or later uses the new key, and one accepted earlier uses
+the old key throughout.
 
 With a read latency of 6 cycles and an idle unit, a 64-byte PDU (four or
-five blocks) on the CAN channel takes 106 to 147 cycles from request to
+five blocks) on the CAN channel takes 108 to 147 cycles from request to
 result, depending on the calendar phase and the profile. With 64-byte PDUs
 queued on all five channels and a read latency of 4 to 10 cycles, each
 channel sustains about 0.15 blocks per cycle.

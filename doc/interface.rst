@@ -192,6 +192,12 @@ the cycle the frame's first beat was accepted (for a CAN frame, its
 was accepted. The PDUs of a tunnel frame take the frame's stamps. A 2-bit
 step epoch counts ``time_step`` pulses and is kept with each stamp.
 
+The start stamp of an Ethernet frame also keeps all 16 bits of
+``time_frac`` from the cycle its first beat was accepted, without rounding.
+A CAN frame's start stamp has a fraction of zero, because ``can_rx_stamp``
+carries whole nanoseconds. Only the rate check uses the fraction, and the
+end stamp has none.
+
 Formats
 -------
 
@@ -486,7 +492,8 @@ length, and an Ethernet frame's length is its length as received.
 
 Times in the route state are 64 bits: 48 bits of ns and 16 bits of
 fraction, compared modulo 2^64 as signed differences, so a route idle for
-more than about 39 hours is also treated as idle.
+more than about 39 hours is also treated as idle. A PDU's time ``t`` is the
+low 48 bits of its start stamp in ns followed by the start stamp's fraction.
 
 The bucket is kept in virtual-time form. Each route stores a time ``S``, the
 time at which its bucket would be empty. A PDU at time ``t`` with cost ``c``
@@ -585,6 +592,47 @@ are released in consecutive cycles at each egress, and a busy egress never
 delays another. At a time step every held frame is released at once, and a
 frame whose stamps carry an older epoch is released on arrival.
 
+The release unit needs each decision at least 150 ns before the frame is
+due (the lead). Decisions come at most 192 cycles (320 ns) after the last
+beat and the shortest delay is 500 ns, so every frame has this lead. A
+frame decided later can wait behind frames due after it, for at most the
+lead it lacks. The allowance above also assumes the limits below. Ports
+form four source groups by their number modulo 4, so that each group
+contains one Ethernet port and four CAN buses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - limit
+     - value
+     - beyond it
+   * - held frames of one source group
+     - 1,024
+     - a delayed frame is released on arrival
+   * - frames of one source group due within 128 ns, over all its ports
+       and classes
+     - 60
+     - later ones are released late, by about one cycle for each frame
+       beyond the limit
+   * - separate due times of one source group
+     - one per 10 ns on average over 128 ns
+     - later ones are released late
+   * - held frames of one source group due within 128 ns at one egress
+     - 56
+     - the group's other egresses are delayed too
+   * - immediate frames waiting at one egress while held frames are due
+       there
+     - 254
+     - the immediate frames go first, and the held frames are released
+       late
+
+Held frames released by a time step reach their egresses within 16 cycles
+of the step, plus one cycle for each other held frame of the same source
+group. Meanwhile a frame of the new epoch goes ahead of held frames from
+48 ns before its due time, and a held frame can wait up to 48 ns behind it.
+At most two further steps may come while the held frames of a step are
+released.
+
 Outcomes and drop reasons
 -------------------------
 
@@ -642,11 +690,16 @@ drop of that destination, not a second outcome.
 Registers
 ---------
 
-Registers are 32 bits wide at byte addresses. ``pready`` is high in every
-access phase. An access to an address not listed here returns zero with
-``pslverr`` set. Writes to read-only (RO) registers are ignored, and
-write-only (WO) registers read as zero. Byte strobes are honored on
-read-write (RW) registers.
+Registers are 32 bits wide at byte addresses. Every transfer has one wait
+state. ``pready`` is low in the first cycle of the access phase and high in
+the second, so a transfer takes three cycles including its setup phase. A
+read returns the value the register holds in the first access cycle, and a
+write takes effect at the end of that cycle, so the next transfer sees it.
+An access to an address not listed here returns zero with ``pslverr`` set.
+Writes to read-only (RO) registers are ignored, and write-only (WO)
+registers read as zero. A read of a read-and-clear (RC) register returns
+its value and clears it, and writes to it are ignored. Byte strobes are
+honored on read-write (RW) registers and on ``KEY_VALUE``.
 
 .. list-table:: Register map
    :header-rows: 1
@@ -884,6 +937,71 @@ read-write (RW) registers.
      - RO
      - 0
      - TIME bits 31:0 and 63:32
+   * - 0x0900
+     - CNT_SNAP
+     - WO
+     - 0
+     - a write of any value takes a snapshot
+   * - 0x0904
+     - CNT_STATUS
+     - RO
+     - 0
+     - 0 SNAP_BUSY, 1 ROUTE_BUSY
+   * - 0x0908
+     - ROUTE_CNT_CMD
+     - WO
+     - 0
+     - 12:0 INDEX; a write reads and clears the route's shadow counts
+   * - 0x090C
+     - ROUTE_ACCEPT
+     - RO
+     - 0
+     - accept count of the last route read
+   * - 0x0910
+     - ROUTE_DROP
+     - RO
+     - 0
+     - drop count of the last route read
+   * - 0x0A00 + 4 r
+     - SNAP_DROP
+     - RC
+     - 0
+     - drops with reason ``r`` (1 to 13)
+   * - 0x0A40
+     - SNAP_ACCEPT
+     - RC
+     - 0
+     - accepted outcomes
+   * - 0x0A44
+     - SNAP_STEP
+     - RC
+     - 0
+     - time steps
+   * - 0x0A80 + 4 e
+     - SNAP_TXDROP
+     - RC
+     - 0
+     - transmit drops of egress ``e`` (0 to 19)
+   * - 0x0B00 + 4 p
+     - SNAP_RX_FRAMES
+     - RC
+     - 0
+     - frames received on port ``p`` (0 to 19)
+   * - 0x0B80 + 4 p
+     - SNAP_RX_BYTES
+     - RC
+     - 0
+     - bytes received on port ``p``
+   * - 0x0C00 + 4 p
+     - SNAP_TX_FRAMES
+     - RC
+     - 0
+     - frames sent on port ``p``
+   * - 0x0C80 + 4 p
+     - SNAP_TX_BYTES
+     - RC
+     - 0
+     - bytes sent on port ``p``
 
 Addresses and MAC addresses in template registers are numbers whose most
 significant byte is sent first. Counters wrap at 2^32.
@@ -923,7 +1041,9 @@ rate time to ``ST_FRESH`` and ``ST_TIME``. OP 2 (read) loads the stored
 freshness, rate time and generation into ``ST_FRESH``, ``ST_TIME`` and
 ``ST_GEN``. ``STATUS.ST_BUSY`` is high until it has finished, and then
 ``IRQ_STATUS.CMD_DONE`` is set. A state command takes effect between two
-commits, so every PDU committed after it sees its result.
+commits, so every PDU committed after it sees its result. A write that
+leaves INDEX above 4,183, the last state index, gets ``pslverr`` and is
+ignored.
 
 Installing a route runs an init command for its state index, reads the new
 generation back, and writes the table entry with that generation. A PDU
@@ -942,6 +1062,89 @@ A frame sent to several destinations is handled by each independently, in
 an order the specification leaves free. On one Ethernet port, frames of one
 class leave in commit order. On a CAN bus, frames leave in priority order
 as far as they wait in the queue together.
+
+A secured 64-byte CAN PDU is decided at most 160 cycles after its last
+byte, and every PDU of a tunnel frame at most 192 cycles after the frame's
+last beat, with every port loaded. The CAN bound holds while at most four
+secured CAN PDUs end within any 100 cycles, because all 16 buses share one
+MAC issue slot of four lanes that issues one block every five cycles. More
+secured CAN PDUs ending together are decided later, about 100 cycles more
+for each further group of four.
+
+Counters
+--------
+
+Event counters are kept in two banks. The live bank counts while software
+reads the shadow bank, and a snapshot swaps the two. Every counter is 32
+bits wide and wraps at 2^32.
+
+.. list-table:: Banked counters
+   :header-rows: 1
+
+   * - counter
+     - counts
+   * - route accept, per state index (0 to 4,183)
+     - accepted outcomes of the route
+   * - route drop, per state index
+     - outcomes dropped at commit whose lookup hit, under the state index
+       of the action found
+   * - drops, per reason (1 to 13)
+     - the same drops as ``DROP_CNT``
+   * - transmit drops, per egress (0 to 19)
+     - the same drops as ``TXDROP_CNT``
+   * - accepts
+     - accepted outcomes
+   * - RX frames and RX bytes, per port (0 to 19)
+     - Ethernet frames and CAN frames whose last beat was accepted on the
+       port, whatever their outcome, and their length in bytes
+   * - TX frames and TX bytes, per port
+     - frames and CAN frames whose last beat was sent on the port without
+       ``tuser`` or ``can_tx_error``, and their length in bytes
+   * - time steps
+     - cycles with ``time_step`` high
+
+The length of an Ethernet frame counts the bytes of its beats, without FCS
+and after padding on transmit. The length of a CAN frame is the data length
+of its code. A frame longer than 65,535 bytes counts as 65,535 bytes.
+Frames dropped at ingress and transmit drops are not route counts.
+``DROP_CNT``, ``TXDROP_CNT`` and ``ACCEPT_CNT`` count from reset as before
+and are not affected by snapshots. After reset both banks are zero.
+
+Snapshots
+~~~~~~~~~
+
+A write to ``CNT_SNAP`` swaps the banks of every counter at one commit
+boundary. Outcomes committed before that boundary are counted in the bank
+that becomes the shadow bank, in the route counters and in the drop and
+accept counters alike, and later outcomes in the new live bank. Other
+events are counted in the bank that is live when they reach the register
+unit, a few cycles after they happen. ``CNT_STATUS.SNAP_BUSY`` is high
+from the write until every count of the old live bank has been stored,
+which takes at most 200 cycles.
+
+A snapshot does not clear the new live bank. A count stays in its bank
+until a read returns it, so a count that was not read after one snapshot is
+returned by a read after a later one, together with the newer counts. Every
+count is returned by exactly one read, and reading every counter after each
+snapshot gives the counts of each interval between snapshots.
+
+Reading
+~~~~~~~
+
+A read of a global counter register returns its count from the shadow bank
+and clears it. A write of a state index to ``ROUTE_CNT_CMD`` loads the
+route's shadow counts into ``ROUTE_ACCEPT`` and ``ROUTE_DROP`` and clears
+them. ``CNT_STATUS.ROUTE_BUSY`` is high until the values are loaded. The
+read takes the commit slot of one outcome, like a state command.
+``ROUTE_ACCEPT`` and ``ROUTE_DROP`` keep their values until the next route
+read. A write of a state index above 4,183 gets ``pslverr`` and is ignored.
+
+A snapshot and a read never overlap. A write to ``CNT_SNAP`` or
+``ROUTE_CNT_CMD`` while ``SNAP_BUSY`` or ``ROUTE_BUSY`` is high, or before
+``STATUS.INIT_DONE``, gets ``pslverr`` and is ignored. A read of a global
+counter register while ``SNAP_BUSY`` is high returns zero with ``pslverr``
+and clears nothing. Software therefore polls ``CNT_STATUS`` after a
+snapshot and before its reads.
 
 Drop log and interrupt
 ----------------------
@@ -1027,6 +1230,9 @@ Interrupt
    * - 3
      - TIME_STEP
      - ``time_step`` was high
+   * - 4
+     - KEY_DONE
+     - a key load finished
 
 A status bit is set at the end of the cycle of its event and stays set
 until software writes a one to it. An event in the access phase of that write

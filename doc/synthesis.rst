@@ -379,3 +379,47 @@ from a port starts 500.1 ps into the cycle because of the input delay.
      - 17
      - 12
      - ``apb_paddr[*] -> u_csr/u_cfg.cfg_tpl_udp_src[*]``
+
+The ``u_ing`` paths in this table predate the changes to the record queue
+of the ingress, and the design has not been synthesized again since.
+
+Unit runs
+---------
+
+The buffer and the ingress were last synthesized alone with
+``make synth UNIT=buf`` and ``make synth UNIT=ing`` on two threads at high
+effort.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - ``cvy_buf``
+     - ``cvy_ing``
+   * - cells
+     - 12,165
+     - 93,051
+   * - registers
+     - 2,525
+     - 24,714
+   * - cell and macro area
+     - 98,009 um\ :sup:`2`
+     - 19,231 um\ :sup:`2`
+   * - macros
+     - 183: 164 ``fakeregfile_128x64``, 2 ``fakeram7_2048x39``,
+       1 ``fakeram7_128x64``, 16 ``fakeram7_256x256``
+     - 65 ``fakeregfile_32x46``
+   * - worst setup slack
+     - 7.0 ps
+     - -27.5 ps
+   * - total negative slack
+     - 0.0 ps
+     - -320.2 ps
+
+The ingress misses the clock on one channel's record queue, from the phase
+state of its store to the head registers of the queue
+(``g_chan[*].u_chan.u_store.phase_from[*] -> g_chan[*].u_chan.u_fifo.view_valid``
+and ``view_low[*]``, 15 endpoints), and by -12.7 ps on one bit of
+``ing_cell_wr_data`` from the same store. Which channel fails changes from
+run to run. Over the last four runs the worst slack of this path ranged
+from -41.4 ps to a run in which it met the clock.

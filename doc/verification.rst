@@ -71,11 +71,14 @@ Make targets
        undriven and multiply driven nets
      - ``build/elab/``
    * - ``make ci``
-     - ``lint``, ``elab`` and ``test``
+     - ``lint``, ``elab``, ``test`` and ``mutants``
      -
    * - ``make mutants``
-     - the mutation table rows of the enabled units
+     - the mutation table rows of the units in ``MUTANT_UNITS``
      - ``build/mutants/<id>/``
+   * - ``make mutant-proofs``
+     - the equivalence proofs of the rows waived as ``equivalent``
+     - ``build/mutants/<id>-eqy/``
    * - ``make model``
      - the protocol models (not part of ``ci``)
      - ``build/model/``
@@ -151,10 +154,13 @@ faults, one a row:
    * - ``old``, ``new``
      - the line without its indentation, before and after
    * - ``test``
-     - the run that should catch it, ``unit:<name>`` or ``top:<module>``
+     - the run that should catch it, ``unit:<name>`` or ``top:<module>``,
+       optionally narrowed to one cocotb test as ``unit:<name>:<test>``
    * - ``status``
-     - ``new``, ``killed``, ``survived``, ``build-error``, ``timeout`` or
-       ``stale``
+     - ``new``, ``killed``, ``survived``, ``build-error``, ``timeout``,
+       ``gone`` or ``equivalent``
+   * - ``reason``
+     - why a row is ``gone`` or waived as ``equivalent``, otherwise empty
 
 ``scripts/mutants.py draw --units "sta rel" --count N --seed S`` adds rows.
 It takes the lines of the unit lists that an operator applies to, skips
@@ -170,13 +176,51 @@ a signal named like a control (``_valid``, ``_ready``, ``_en``, ``_we``,
 ``_req``, ``_ack``, ``_busy`` and a few more, with an optional stage
 suffix). The operator of each row is drawn the same way.
 
-``make mutants`` first runs each named test on an unchanged copy of the
-tree and stops if one fails. It then applies each row of the units in
-``MUTANT_UNITS`` to its own copy of the tree in ``build/mutants/<id>/`` and
-runs the named test there. A failed test, including one stopped by the
-testbench's own cycle watchdog or by a checker, kills the fault. A build
-error and a wall-clock time-out do not, and a row whose line no longer
-reads as ``old`` is marked stale.
+``make mutants`` takes the rows of the units in ``MUTANT_UNITS``. A row
+whose line no longer reads as ``old``, or whose file is gone, is marked
+``gone`` with the reason (and the line the old text has moved to, if any)
+and is not run again until it is redrawn.
+Every other row is run on the simulator. The Makefile, ``tools``,
+``scripts``, ``rtl`` and ``dv`` are copied to ``build/mutants/<id>/``, the
+row is applied to the copy, and the named test runs there. The product tree
+is never changed. Before the rows, each named test runs on an unchanged
+copy in ``build/mutants/baseline-<test>/``, and the target stops if one
+fails. Ten times the length of that run, and at least 300 s, is the
+wall-clock limit of every row that names the test.
+
+A failed test kills the row, whether it was stopped by an assertion, a
+checker, a model comparison or the testbench's own cycle watchdog. A build
+error, a run that ends without a verdict and a wall-clock time-out do not.
+The results are written to the ``status`` column. The target fails if a
+row survived, failed to build or timed out, and reports the rows that are
+gone without failing on them.
+
+A row names the one cocotb test that kills it, normally the shortest one,
+so that a row costs seconds of simulation. cocotb seeds each test from its
+name, so the named test draws the same stimulus alone as within the whole
+testbench. A test can still fail only after an earlier test has failed and
+left the unit in a bad state, so the test of a row is confirmed by a run of
+the row with that test alone. A survivor gets a stronger test in its unit's
+testbench.
+
+A fault that no test can expose, such as a reset value that is overwritten
+before any output can show it, is waived as ``equivalent`` once eqy has
+proved it, and at most two rows of the table may be waived, each with its
+reason. The proof of row ``<id>`` is configured in
+``dv/mutants/<id>.eqy``, which reads the product files under ``{gold}`` and
+those of a mutated copy under ``{gate}``. The registers that carry the fault
+are left unmatched, so that each proof spans the reset relation that hides
+it. ``make mutant-proofs`` runs every proof, and the shared RAM wrappers are
+read as black boxes.
+
+``make ci`` runs ``make mutants`` after the tests, for the buffer and
+egress units (``MUTANT_UNITS``). The ingress and lookup units are left out
+until their rows are redrawn. Three ingress rows no longer match their
+lines, and one row of each unit (M002 and M011) changes no output but has
+no proof. Rows of other units run with
+``make mutants MUTANT_UNITS=<units>``. With the tests of every row run
+alone, the step took four and a half minutes with ``JOBS=3`` on eight cores
+shared with other work.
 
 Protocol models
 ---------------
@@ -219,13 +263,18 @@ result per unit and in total. The runs are the same testbenches as those of
      -
      - ``build/coverage/``
 
-The coverage runs start every variable at zero
-(``VERILATOR_RESET_VALUES=0``), where ``make unit-verilator`` draws them from
-the seed. Verilator has no unknown value, so a synchronized reset that starts
-at 0 never falls and the units see no asynchronous reset before the first
-clock edge. Their RAM checkers have no reset term and would fail on the
-random enables and addresses sampled at that edge. Starting from an unknown
-or random state remains the task of the simulator runs.
+Verilator has no unknown value, so every Verilator run starts each variable
+from a value drawn from the seed (``VERILATOR_RESET_VALUES=2``), the
+coverage runs included. The RAM wrappers have no reset, and at the first
+clock edge their enables still hold those start values, because the unit's
+asynchronous reset has not yet cleared the registers that drive them. Their
+checkers are therefore armed from the second edge on.
+
+Verilator stops a run at its first ``$error`` unless given a limit, which
+would fail every later test of the run together with the one that set it
+off. The runs are given a limit of 1,000 errors (``VERILATOR_ERROR_LIMIT``),
+as on the simulator. A folder that runs under pytest has no toplevel, and
+``make unit-verilator`` fails on it with that message.
 
 Verilator's ``--coverage-line`` places two kinds of points:
 
@@ -319,17 +368,26 @@ each and run side by side. The model code is compiled without optimization
 (``OPT_FAST=-O0``). With ``-Os`` the top build took eight times as long, and
 the tests, which are paced by cocotb, ran no faster.
 
+The top-level tests run on Verilator in ``make coverage`` and
+``make top-verilator`` only, never in ``make test``. On eight cores shared
+with other work, the top build took three minutes and the tests from 1.5 to
+more than 30 minutes each, where the simulator runs each in under two
+minutes. With them, ``make ci`` could not keep to its aim of ten minutes.
+
 Formal
 ------
 
-Three properties of the order and state unit and the release unit are
+The order and state unit and the release unit are
 checked formally with SymbiYosys, which reads the RTL through the slang
 front end of Yosys. Each proof has a harness in ``formal/`` that instantiates the unit
 at its real sizes, drives its inputs within the unit's contract and holds
 the properties. The harness reads the unit's own file list, so a file added
 to the unit is picked up. A property is written twice in the harness: as an
 immediate assertion for the proof (with ``FORMAL`` defined) and as a
-concurrent assertion for simulation.
+concurrent assertion for simulation. The forwarding, counter and commit
+order properties of the order and state unit are also held by the unit's
+bound checkers, which the unit tests run. The stuck head, window and
+watched entry properties are held by the harness only.
 
 ``make formal`` runs every task below in parallel, each in
 ``build/formal/<task>/`` with its log in ``build/formal/<task>.log``, and
@@ -353,20 +411,25 @@ where the engine can write one.
      - route state forwarding
      - k-induction, 6 steps
      - proved for every reachable state
+   * - ``sta_count``
+     - ``cvy_sta_cnt``
+     - route counter forwarding and banks
+     - k-induction, 6 steps
+     - proved for every reachable state
    * - ``sta_commit.order``
      - ``cvy_sta``
      - commit order, exactly once, no stuck head
-     - bounded, 36 cycles from reset
+     - bounded, 32 cycles from reset
      - bounded proof
    * - ``sta_commit.wrap``
      - ``cvy_sta``
      - as ``order``
-     - bounded, 40 fixed cycles, then 20 free
+     - bounded, 40 fixed cycles, then 16 free
      - bounded proof
    * - ``sta_commit.full``
      - ``cvy_sta``
      - as ``order``
-     - bounded, 36 fixed cycles, then 20 free
+     - bounded, 36 fixed cycles, then 16 free
      - bounded proof
    * - ``sta_commit.watch``
      - ``cvy_sta``
@@ -394,20 +457,28 @@ Route state forwarding
 
 ``cvy_sta_state_fv`` drives the route state pipeline directly, at its full
 4,184 words. After the sweep it may start one operation in every cycle: a
-commit with or without a rate update, an init command or a read command,
-with any field values. The state index of every operation is one of three
-distinct indices, each an arbitrary constant. The rate operands are formed
+commit with or without a rate update and a freshness update, an init
+command or a read command, with any field values. A commit may be
+cancelled in the modify stage (``op_live_s6`` low), as a replay does. The
+state index of every operation is one of three distinct indices, each an
+arbitrary constant. The rate operands are formed
 from an arbitrary start time, cost and burst as the rate stage forms them,
 and an operation that updates the rate has a cost no larger than its burst,
-because the rate stage sends no update otherwise.
+because the rate stage sends no update otherwise. The freshness operands
+are formed from an arbitrary candidate ``V``, a number of received bits
+``F`` from 0 to 32 and a window, as the commit pipeline forms them.
 
 A sequential model holds one word per index, zero after the sweep, and
 applies each operation in order as it reaches the modify stage. Its rate
 step is the rule of the interface specification written out with signed
-differences. The proof shows that the word every operation reads, from the
-RAM or forwarded, equals the model's word, and that the value, the
-generation check and the rate check returned to the commit pipeline equal
-the model's.
+differences, and its freshness step the rule of the interface
+specification: ``V`` stands when ``V - 2^F <= L < V``, passes when
+``V - L`` is within the window, and is written when it stands, passes,
+has a good MAC, and the generation and any rate check pass. The proof
+shows that the word every operation reads, from the RAM or forwarded,
+equals the model's word, and that the value, the generation check, the
+rate check, the stand check and (for a candidate that stands) the window
+check returned to the commit pipeline equal the model's.
 
 The induction also proves the invariants it needs: the RAM word of each
 tracked index equals the model's word unless a write to it is in the write
@@ -418,6 +489,35 @@ harness reads the unit's read value and RAM words by hierarchical names
 (``current_s6``, ``sweep_index``, ``u_state_ram``), and must follow a
 renaming of these.
 
+Route counters
+~~~~~~~~~~~~~~
+
+``cvy_sta_cnt_fv`` drives the route counters directly, at full size and
+with both banks. After the sweep it may start an update (accept or drop)
+or a read in every cycle, never both, and a snapshot request may come in
+any cycle. The counter index of every operation is one of three distinct
+indices, each an arbitrary constant. The model swaps its live bank one
+cycle after a snapshot request, counts an update in the live bank and
+reads and clears the other one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - rule
+   * - no update lost
+     - the word an operation reads, from the RAM or forwarded, equals the
+       model's word of its bank and index
+   * - one bank
+     - every operation works on the bank the model gives it
+   * - read result
+     - a read returns the model's counts two cycles after its read stage,
+       and nothing is returned without a read
+
+The induction also proves that the RAM words of both banks equal the
+model's words unless a write to that word is in the write stage, which
+shows that no update reaches the other bank.
+
 Commit order
 ~~~~~~~~~~~~
 
@@ -427,11 +527,14 @@ message only once every entry it closes has its PDU. Each PDU message
 carries a handle that names its channel and the entry's place in the
 channel's order. Every lookup is answered in order after a fixed latency of
 1 to 4 cycles, an arbitrary constant. State commands come one at a time
-and may take any commit slot. Every other field takes any value.
+and may take any commit slot, and so do route counter reads, one command
+or read at a time. Every lookup action names security profile 0, and no
+MAC result or candidate arrives, so no entry is secured. Every other field
+takes any value.
 
-The route state and the rate stage are cut from this proof: their outputs
-take any value in every cycle, and the route state's sweep counts as done
-at reset. The route state proof above covers the part that is cut.
+The route state, the rate stage and the route counters are cut from this
+proof: their outputs take any value in every cycle, and both sweeps count
+as done at reset. The route state proof above covers the part that is cut.
 
 .. list-table::
    :header-rows: 1
@@ -457,11 +560,12 @@ at reset. The route state proof above covers the part that is cut.
        is its outcome reason, and an accepted outcome carries its end
        stamp
 
-``order`` starts from reset with every input free and reaches about twenty
-commits per channel. ``wrap`` first sends 40 cycles of fixed messages on
-channel 4 at full rate, with the lookup answering, then leaves every input
-free; the first entry of channel 4 that reuses a queue index can commit
-in cycle 49. ``full`` does the same for 36 cycles with the lookup stalled,
+``order`` starts from reset with every input free. Its bound is set by
+the solver time, because the MAC request walk and the replay logic make
+each cycle of the unit larger to unroll. ``wrap`` first sends 40 cycles of
+fixed messages on channel 4 at full rate, with the lookup answering, then
+leaves every input free, so that channel 4 reuses queue indices within
+the bound. ``full`` does the same for 36 cycles with the lookup stalled,
 so that channel 4 holds as many entries as its room allows when the inputs
 are freed.
 
@@ -523,7 +627,8 @@ Not proved
   several entries can escape them.
 - The commit proofs do not reach a queue wrap of channels 0 to 3 (64
   entries), nor commits that the route state or rate check decide, which
-  are cut. The key, action and length of an entry are not followed to its
+  are cut. No entry is secured in them, so the MAC requests, reference
+  reads, replays and re-predictions are not covered. The key, action and length of an entry are not followed to its
   outcome.
 - The concurrent assertions of the bound checkers are not part of any
   proof; they run in simulation only.
