@@ -5,7 +5,7 @@ SHELL := bash
 
 RTL_UNITS := ing buf lkp sta mac rel egr csr
 ALL_UNITS := $(RTL_UNITS)
-# units whose mutation rows run in ci; ing and lkp each hold a row that no test can expose
+# units whose mutation rows run in ci: those with every row killed or waived
 MUTANT_UNITS ?= lkp mac csr
 
 # units that must have a testbench of their own, besides every folder of
