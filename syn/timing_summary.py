@@ -24,6 +24,8 @@ RESULT_LINE = re.compile(rf"^(cells|registers|area) ({NUMBER})$")
 MODULE_HEAD = re.compile(r"^=== (\S+(?: hierarchy)?) ===$")
 MODULE_CELLS = re.compile(rf"^\s+(\d+)\s+({NUMBER}) cells$")
 CELL_LINE = re.compile(rf"^\s+(\d+)\s+{NUMBER}\s+(\S+)$")
+# flip-flops and latches of the standard cell library
+REGISTER_CELL = re.compile(r"^(DFF|SDF|DHL|DLL|ASYNC_DFF)")
 
 PORTS = "(ports)"
 TOP = "(top)"
@@ -164,7 +166,9 @@ def read_cells(folder, macros):
         raise ReportError("cells.rpt: no section for the whole design")
     macro_count = {name: count for name, count in library_cells[whole].items()
                    if name in macros}
-    return modules, whole, macro_count
+    registers = {module: sum(count for name, count in cells.items() if REGISTER_CELL.match(name))
+                 for module, cells in library_cells.items()}
+    return modules, whole, macro_count, registers
 
 
 def main():
@@ -182,7 +186,7 @@ def main():
         results = read_results(args.run)
         endpoints = read_endpoints(args.run)
         failing = read_paths(args.run / "failing.rpt")
-        modules, whole, macro_count = read_cells(args.run, set(args.macros.split()))
+        modules, whole, macro_count, registers = read_cells(args.run, set(args.macros.split()))
     except ReportError as error:
         print(f"timing summary: {error}", file=sys.stderr)
         return 2
@@ -219,6 +223,12 @@ def main():
     if modules[whole] != int(results["cells"]):
         problems.append(f"{modules[whole]} cells in cells.rpt, {int(results['cells'])} "
                         f"in results.rpt")
+    if registers[whole] != int(results["registers"]):
+        problems.append(f"{registers[whole]} registers in cells.rpt, "
+                        f"{int(results['registers'])} in results.rpt")
+    kept = sum(count for module, count in registers.items() if module != whole)
+    if whole == "design hierarchy" and kept != registers[whole]:
+        problems.append(f"the kept modules hold {kept} registers, the design {registers[whole]}")
     if problems:
         for problem in problems:
             print(f"timing summary: {problem}", file=sys.stderr)
@@ -233,12 +243,13 @@ def main():
     print()
 
     order = list(args.unit) + sorted(unit for unit in counts if unit not in args.unit)
-    print(f"{'unit':<14}{'cells':>9}{'endpoints':>11}{'failing':>9}"
+    print(f"{'unit':<14}{'cells':>9}{'registers':>11}{'endpoints':>11}{'failing':>9}"
           f"{'worst (ps)':>12}{'TNS (ps)':>12}")
     for unit in order:
         module = "cvy_" + unit[2:] if unit.startswith("u_") else None
         cells = str(modules[module]) if module in modules else "-"
-        print(f"{unit:<14}{cells:>9}{counts[unit]:>11}{violations[unit]:>9}"
+        flops = str(registers[module]) if module in registers else "-"
+        print(f"{unit:<14}{cells:>9}{flops:>11}{counts[unit]:>11}{violations[unit]:>9}"
               f"{worst[unit]:>12.1f}{total_negative[unit]:>12.1f}")
 
     failing = [path for path in failing if path["negative"]]
