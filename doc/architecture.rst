@@ -68,10 +68,12 @@ Units
        counters and the interrupt.
 
 RAMs sit behind ``cvy_ram_sp`` (one port) and ``cvy_ram_tp`` (one read and
-one write port). Both are behavioral in simulation. When the macro mapping
-is selected for synthesis, an array of more than 4,096 bits is tiled from
-the ASAP7 ``fakeram7`` macros (one-port, no write mask) or the
-``fakeregfile`` macros (one read and one write port).
+one write port), or ``cvy_ram_tp_packed``, a two-port RAM that stores
+several narrow entries in one macro word. All three are behavioral in
+simulation. When the macro mapping is selected for synthesis, an array of
+more than 4,096 bits is tiled from the ASAP7 ``fakeram7`` macros (one-port,
+no write mask) or the ``fakeregfile`` macros (one read and one write port,
+with a write mask).
 
 Shared definitions
 ------------------

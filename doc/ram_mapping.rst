@@ -1,13 +1,14 @@
 RAM mapping
 ===========
 
-Every memory of the design is an instance of ``cvy_ram_sp`` (one port) or
-``cvy_ram_tp`` (one read and one write port). In simulation and lint both
-wrappers hold a behavioral array. When the define ``CVY_MACROS`` is set for
-synthesis, an array of more than 4,096 bits is built from macros of the
-ASAP7 platform, ``fakeram7`` macros for ``cvy_ram_sp`` and ``fakeregfile``
-macros for ``cvy_ram_tp``. An array of 4,096 bits or fewer stays in flops in
-both builds.
+Every memory of the design is an instance of ``cvy_ram_sp`` (one port),
+``cvy_ram_tp`` (one read and one write port) or ``cvy_ram_tp_packed`` (one
+read and one write port, several entries to a macro word). In simulation and
+lint every wrapper holds a behavioral array. When the define ``CVY_MACROS``
+is set for synthesis, an array of more than 4,096 bits is built from macros
+of the ASAP7 platform, ``fakeram7`` macros for ``cvy_ram_sp`` and
+``fakeregfile`` macros for the two-port wrappers. An array of 4,096 bits or
+fewer stays in flops in both builds.
 
 Wrapper ports
 -------------
@@ -62,6 +63,16 @@ initializes its array by a sweep after reset.
 
 A read and a write of the same address in one cycle of ``cvy_ram_tp``
 return the old word.
+
+``cvy_ram_tp_packed #(.DEPTH(D), .WIDTH(W), .LANES(L))`` has the ports and
+the timing of ``cvy_ram_tp``, and ``DEPTH`` counts entries of ``W`` bits.
+``L`` must be a power of two of at least 2. In the macro build it stores
+``L`` entries side by side in one word, entry ``a`` in lane ``a mod L`` of
+word ``a / L``. A write drives the entry into every lane and sets the
+register file write mask over its own lane only, so no read-modify-write is
+needed and a write never disturbs the other entries of its word. A read and
+a write of the same entry in one cycle return the old entry, and a write to
+another lane of the word being read leaves the read entry as it was.
 
 Choice of macro
 ---------------
@@ -131,8 +142,9 @@ many small macros over one large one of the same area.
      - 8.36 x 33.60
      - 464
 
-The charged figure is truncated to whole square micrometres, as the
-constant function computes it. The outlines are those of the platform LEF
+``cvy_ram_tp_packed`` applies the rule of the register files to an array of
+ceil(D / L) words of L x W bits. The charged figure is truncated to whole
+square micrometres, as the constant function computes it. The outlines are those of the platform LEF
 files. With this rule a 256 x 256 array is one ``fakeram7_256x256``, a
 2,048 x 163 array is five ``fakeram7_2048x39`` side by side, and a 4,096-word
 array of up to 64 bits is 32 ``fakeregfile_128x64``.
@@ -143,9 +155,17 @@ Tiling
 Tiles are arranged in rows by the high address bits and in columns by slices
 of the word, the last column padded with zeros. Only the row addressed by an
 access is enabled (``ce_in`` or ``ren_in`` and ``wen_in``). The write mask
-of the register files is tied to all ones, and both of their clocks are
-``clk``. The read data is selected by the row of the last read, which is
-held in a register beside the tiles, so the read latency stays one cycle.
+of the register files is tied to all ones in ``cvy_ram_tp``, and both of
+their clocks are ``clk``. The read data is selected by the row of the last
+read, which is held in a register beside the tiles, so the read latency
+stays one cycle.
+
+In ``cvy_ram_tp_packed`` a lane may straddle two columns. A write enables
+only the columns that hold bits of its lane. The row and lane of the last
+read are held as one select bit per lane and row, and the entry is picked by
+a single AND-OR over all of them. A lane index decoded behind the row mux
+fanned out to every bit of a wide entry and cost about 250 ps on the
+descriptor read.
 
 The wrappers rely on two properties of the macros that the Liberty files do
 not state, and the simulation models in ``dv/models`` behave this way: the
@@ -158,7 +178,8 @@ simulation. Synthesis takes the macros as Liberty cells of the platform.
 The wrapper test runs a set of wrapper instances in the behavioral build and
 in the macro build with the same random stimulus. Both runs are checked
 against a model of the port contract, and their read traces must agree
-wherever both are known.
+wherever both are known. In the instances of ``cvy_ram_tp_packed``, 30 % of
+the writes go to another entry of the word that is read in the same cycle.
 
 Frame buffer arrays
 -------------------
@@ -181,21 +202,21 @@ in the next cycle.
      - 256 x 256 each
      - 16 ``fakeram7_256x256``
    * - cell links, egress copy
-     - ``cvy_ram_tp``
+     - ``cvy_ram_tp_packed``, 16 lanes
      - 4096 x 12
-     - 32 ``fakeregfile_128x64``
+     - 6 ``fakeregfile_128x64``
    * - cell links, free walk copy
-     - ``cvy_ram_tp``
+     - ``cvy_ram_tp_packed``, 16 lanes
      - 4096 x 12
-     - 32 ``fakeregfile_128x64``
+     - 6 ``fakeregfile_128x64``
    * - descriptors
-     - ``cvy_ram_tp``
+     - ``cvy_ram_tp_packed``, 16 lanes
      - 4096 x 81
-     - 64 ``fakeregfile_128x64``
+     - 42 ``fakeregfile_128x64``
    * - cell count and reference count per handle
-     - ``cvy_ram_tp``
+     - ``cvy_ram_tp_packed``, 16 lanes
      - 4096 x 11
-     - 32 ``fakeregfile_128x64``
+     - 6 ``fakeregfile_128x64``
    * - decrement sums, eight handles a word
      - ``cvy_ram_tp``
      - 512 x 40
@@ -248,35 +269,41 @@ in a queue of 4,096 entries. Every entry names a distinct frame that still
 holds at least one cell, so the queue cannot overflow and a commit, which
 cannot be refused, never loses a free.
 
-.. list-table:: Macro area of ``cvy_buf``, ``make synth UNIT=buf``
+The links, the descriptors and the per-handle counts are packed 16 entries
+to a word. Sixteen links fill three register file columns exactly, and the
+descriptors and the counts leave 48 and 16 bits of a word row unused. The queues keep their one-port RAMs, because a
+``fakeram7_2048x39`` holds a queue of 2,048 words in one macro, and the
+decrement sums are already eight to a word.
+
+.. list-table:: Macro area of ``cvy_buf``, ``make synth UNIT=buf JOBS=2``
    :header-rows: 1
 
    * - figure
-     - before
-     - after
+     - value
    * - macros
-     - 306: 290 ``fakeregfile_128x64``, 16 ``fakeram7_256x256``
-     - 183: 164 ``fakeregfile_128x64``, 2 ``fakeram7_2048x39``,
+     - 83: 64 ``fakeregfile_128x64``, 2 ``fakeram7_2048x39``,
        1 ``fakeram7_128x64``, 16 ``fakeram7_256x256``
    * - bookkeeping macros, Liberty area (um\ :sup:`2`)
-     - 79,805
-     - 52,183
-   * - bookkeeping macros, charged footprint (um\ :sup:`2`)
-     - 134,560
-     - 84,926
+     - 24,664
    * - cell data macros, Liberty area (um\ :sup:`2`)
      - 44,030
-     - 44,030
+   * - bookkeeping over cell data, Liberty area
+     - 0.56
+   * - bookkeeping macros, charged footprint (um\ :sup:`2`)
+     - 38,526
+   * - cell data macros, charged footprint (um\ :sup:`2`)
+     - 52,448
+   * - bookkeeping over cell data, charged footprint
+     - 0.73
    * - cell and macro area of the unit (um\ :sup:`2`)
-     - 125,542
-     - 98,009
+     - 70,486
+   * - worst setup slack, total negative slack (ps)
+     - 236.1, 0.0
 
-The charged footprint is the one of the macro choice above. The bookkeeping
-still takes about 1.2 times the Liberty area of the cell data. The cell
-links and the per-handle counts are written one entry at a time, and
-without a write mask a narrow entry cannot share a word with others, so
-each of these arrays fills 32 register files of which it uses 11 or 12 of
-64 bits.
+The Liberty areas are those of the cell report of the run (``cells.rpt``),
+and the charged footprint is the one of the macro choice above. The
+descriptors take 42 of the 64 register files and are the largest part of
+the bookkeeping.
 
 .. list-table:: Timing of ``cvy_buf`` at its ports, in clock edges
    :header-rows: 1

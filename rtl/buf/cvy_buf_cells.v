@@ -29,6 +29,9 @@ module cvy_buf_cells (
   localparam WR_W = CELL_IDX_W + CELL_W;
   localparam RD_W = CELL_IDX_W + RD_TAG_W;
 
+  // 16 links fill three 64-bit register file columns exactly
+  localparam LINK_LANES = 16;
+
   input wire clk;
   input wire rst_n;
   input wire ing_cell_wr_valid;
@@ -194,9 +197,10 @@ module cvy_buf_cells (
   endgenerate
 
   // links as seen by egress
-  cvy_ram_tp #(
+  cvy_ram_tp_packed #(
       .DEPTH(NUM_CELL),
-      .WIDTH(CELL_IDX_W)
+      .WIDTH(CELL_IDX_W),
+      .LANES(LINK_LANES)
   ) u_link_ram (
       .clk(clk),
       .rd_en(rd_valid_s2),

@@ -35,6 +35,7 @@ module cvy_buf_desc (
   output wire [LEN_W-1:0] set_rd_len;
 
   localparam RD_W = RD_TAG_W + CELL_IDX_W;
+  localparam DESC_LANES = 16;
 
   reg wr_valid_s1;
   reg [CELL_IDX_W-1:0] wr_handle_s1;
@@ -87,9 +88,10 @@ module cvy_buf_desc (
     buf_desc_rsp_data <= rd_data_s2;
   end
 
-  cvy_ram_tp #(
+  cvy_ram_tp_packed #(
       .DEPTH(NUM_CELL),
-      .WIDTH(DESC_W)
+      .WIDTH(DESC_W),
+      .LANES(DESC_LANES)
   ) u_desc_ram (
       .clk(clk),
       .rd_en(set_rd_valid | rd_go_s1),

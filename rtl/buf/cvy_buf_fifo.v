@@ -36,15 +36,15 @@ module cvy_buf_fifo (
   // write side
   reg hold_valid;
   reg [WIDTH-1:0] hold_data;
-  reg [ADDR_W-1:0] wr_ptr;
-  reg [COUNT_W-1:0] ram_words;
+  reg [COUNT_W-1:0] wr_count;
+  wire ram_empty;
   wire write_pair;
   wire write_single;
   wire write_now;
   wire [WORD_W-1:0] write_word;
 
   // read side
-  reg [ADDR_W-1:0] rd_ptr;
+  reg [COUNT_W-1:0] rd_count;
   reg rd_pending;
   wire read_ready;
   wire issue;
@@ -60,13 +60,18 @@ module cvy_buf_fifo (
   wire [SLOT_CNT_W-1:0] slot_in;
   wire [SLOT_CNT_W-1:0] slot_reserved;
 
+  // The RAM is empty when the write and read counts, one bit wider than
+  // the address, agree. No word count is kept, because its update put the
+  // late push in front of an adder.
+  assign ram_empty = (wr_count == rd_count);
+
   // pairing
   //
   // A lone entry is written on its own only when the RAM holds no word, so
   // a short queue is not kept waiting for a second push. That leaves at most
   // one such word in the RAM, and DEPTH entries still fit.
   assign write_pair = push & hold_valid;
-  assign write_single = ~push & hold_valid & (ram_words == {COUNT_W{1'b0}});
+  assign write_single = ~push & hold_valid & ram_empty;
   assign write_now = write_pair | write_single;
   assign write_word = write_pair ? {1'b0, push_data, hold_data} : {1'b1, {WIDTH{1'b0}}, hold_data};
 
@@ -89,7 +94,7 @@ module cvy_buf_fifo (
   // a write takes the port; reads use the cycles between, and the late
   // push only selects between counts prepared from registers
   assign slot_reserved = slot_count + {{(SLOT_CNT_W - 2) {1'b0}}, rd_pending, 1'b0};
-  assign read_ready = (ram_words != {COUNT_W{1'b0}}) & (slot_reserved <= ISSUE_LIMIT);
+  assign read_ready = ~ram_empty & (slot_reserved <= ISSUE_LIMIT);
   assign issue = read_ready & ~write_now;
 
   cvy_ram_sp #(
@@ -99,28 +104,22 @@ module cvy_buf_fifo (
       .clk(clk),
       .en(write_now | issue),
       .we(write_now),
-      .addr(write_now ? wr_ptr : rd_ptr),
+      .addr(write_now ? wr_count[ADDR_W-1:0] : rd_count[ADDR_W-1:0]),
       .wdata(write_word),
       .rdata(ram_rd_data)
   );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_ptr <= {ADDR_W{1'b0}};
-      rd_ptr <= {ADDR_W{1'b0}};
-      ram_words <= {COUNT_W{1'b0}};
+      wr_count   <= {COUNT_W{1'b0}};
+      rd_count   <= {COUNT_W{1'b0}};
       rd_pending <= 1'b0;
     end else begin
       if (write_now) begin
-        wr_ptr <= wr_ptr + 1'b1;
+        wr_count <= wr_count + 1'b1;
       end
       if (issue) begin
-        rd_ptr <= rd_ptr + 1'b1;
-      end
-      if (write_now) begin
-        ram_words <= ram_words + 1'b1;
-      end else if (read_ready) begin
-        ram_words <= ram_words - 1'b1;
+        rd_count <= rd_count + 1'b1;
       end
       rd_pending <= issue;
     end

@@ -9,7 +9,8 @@ module cvy_buf_fifo_chk (
     issue,
     rd_pending,
     rd_single,
-    ram_words,
+    wr_count,
+    rd_count,
     slot_count,
     out_valid,
     out_data
@@ -32,7 +33,8 @@ module cvy_buf_fifo_chk (
   input logic issue;
   input logic rd_pending;
   input logic rd_single;
-  input logic [COUNT_W-1:0] ram_words;
+  input logic [COUNT_W-1:0] wr_count;
+  input logic [COUNT_W-1:0] rd_count;
   input logic [3:0] slot_count;
   input logic out_valid;
   input logic [WIDTH-1:0] out_data;
@@ -41,8 +43,11 @@ module cvy_buf_fifo_chk (
   logic [$clog2(DEPTH)+1:0] entries;
   logic [COUNT_W:0] words;
   logic [COUNT_W:0] singles;
+  logic [COUNT_W-1:0] ram_words;
   int parts;
   int landing;
+
+  assign ram_words = wr_count - rd_count;
 
   assign landing = rd_pending ? (rd_single ? 1 : 2) : 0;
   assign parts = 2 * int'(words) - (int'(singles) - int'(rd_pending && rd_single)) + int'(hold_valid) +

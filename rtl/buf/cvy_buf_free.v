@@ -17,6 +17,7 @@ module cvy_buf_free (
   `include "cvy_defs.vh"
 
   localparam REQ_W = NCELL_W + CELL_IDX_W;
+  localparam LINK_LANES = 16;
 
   input wire clk;
   input wire rst_n;
@@ -108,9 +109,10 @@ module cvy_buf_free (
     end
   end
 
-  cvy_ram_tp #(
+  cvy_ram_tp_packed #(
       .DEPTH(NUM_CELL),
-      .WIDTH(CELL_IDX_W)
+      .WIDTH(CELL_IDX_W),
+      .LANES(LINK_LANES)
   ) u_link_ram (
       .clk(clk),
       .rd_en(walk_push),

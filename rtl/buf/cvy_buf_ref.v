@@ -32,6 +32,7 @@ module cvy_buf_ref (
   localparam DEC_W = COUNT_W + CELL_IDX_W;
   localparam FREE_W = NCELL_W + CELL_IDX_W;
   localparam CELL_SHIFT = $clog2(CELL_BYTES);
+  localparam SET_LANES = 16;
 
   // decrement sums of eight handles share a word
   localparam SUM_LANE_W = 3;
@@ -240,9 +241,10 @@ module cvy_buf_ref (
   assign set_ncell_s1 = (desc_valid_s2 && (desc_handle_s2 == set_handle_s1)) ? desc_ncell_s2 :
       len_ncell_s1;
 
-  cvy_ram_tp #(
+  cvy_ram_tp_packed #(
       .DEPTH(NUM_CELL),
-      .WIDTH(SET_W)
+      .WIDTH(SET_W),
+      .LANES(SET_LANES)
   ) u_set_ram (
       .clk(clk),
       .rd_en(dec_take_s1),

@@ -1,3 +1,4 @@
 rtl/lib/cvy_sync_reset.v
 rtl/lib/cvy_ram_sp.v
 rtl/lib/cvy_ram_tp.v
+rtl/lib/cvy_ram_tp_packed.v

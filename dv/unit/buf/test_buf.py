@@ -544,9 +544,14 @@ def check_count(env):
 
 
 async def start(dut, seed_offset=0):
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    return await reset(dut, seed_offset)
+
+
+async def reset(dut, seed_offset):
+    """Reset the buffer, wait for init done, and start a fresh model."""
     seed = int(os.environ.get("COCOTB_RANDOM_SEED", "1")) + seed_offset
     env = Env(dut, seed)
-    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
     env.idle_inputs()
     dut.rst_n.value = 0
     await Timer(35, unit="ns")
@@ -1095,6 +1100,64 @@ async def test_read_latency(dut):
         assert edges == delay, f"{name}: response after {edges} edges, expected {delay}"
     assert env.get("buf_desc_rsp_data") == 40
     await run_cycles(env, 1)
+    finish(env)
+
+
+@cocotb.test()
+async def test_reset_during_free_walk(dut):
+    """A reset while a long chain is being returned to the free list starts
+    the buffer afresh: init takes as long as after power-up, every cell is
+    listed exactly once, and traffic is served as before."""
+    env = await start(dut, 606)
+    env.make_frames = False
+    await run_cycles(env, 4)
+
+    # one chain of the longest frame, every link written
+    chain = []
+    for _ in range(NCELL_MAX):
+        await FallingEdge(dut.clk)
+        cell = env.get("buf_free_cell")
+        env.model.pop(cell)
+        chain.append(cell)
+        env.put("ing_free_pop", 1)
+    await FallingEdge(dut.clk)
+    env.put("ing_free_pop", 0)
+    for index, cell in enumerate(chain):
+        link = chain[index + 1] if index + 1 < len(chain) else 0
+        env.put("ing_cell_wr_valid", 1)
+        env.put("ing_cell_wr_cell", cell)
+        env.put("ing_cell_wr_data", env.rng.getrandbits(CELL_BITS))
+        env.put("ing_cell_wr_next", link)
+        assert env.get("ing_cell_wr_ready"), "cell write refused without reads"
+        await FallingEdge(dut.clk)
+    env.put("ing_cell_wr_valid", 0)
+    await run_cycles(env, 4)
+
+    # abort it, and reset once part of the chain is back
+    before = env.get("buf_free_count")
+    env.put("ing_abort_valid", 1)
+    env.put("ing_abort_handle", chain[0])
+    env.put("ing_abort_ncell", len(chain))
+    assert env.get("ing_abort_ready")
+    await FallingEdge(dut.clk)
+    env.put("ing_abort_valid", 0)
+    cycles = 0
+    while env.get("buf_free_count") < before + len(chain) // 3:
+        await FallingEdge(dut.clk)
+        cycles += 1
+        assert cycles < 4 * NCELL_MAX, "aborted chain did not come back"
+    back = env.get("buf_free_count") - before
+    assert back < len(chain), "the walk ended before the reset"
+    dut._log.info("reset with %d of %d cells of the chain back", back, len(chain))
+
+    env = await reset(dut, 607)
+    env.max_ncell = NCELL_MAX
+    await run_cycles(env, 3000)
+    await settle(env)
+    count = check_count(env)
+    assert count == NUM_CELL, f"{NUM_CELL - count} cells did not come back after the reset"
+    assert env.stats["frames"] > 0 and env.stats["commits"] > 0
+    await drain_free_list(env)
     finish(env)
 
 

@@ -46,6 +46,14 @@ TWO_PORT = [
     ("tp_d", 300, 81),
     ("tp_e", 64, 41),
 ]
+# two-port wrappers with several entries to a word: name, entries, bits, lanes
+PACKED = [
+    ("pk_a", 4096, 12, 16),
+    ("pk_b", 4096, 81, 16),
+    ("pk_c", 4096, 11, 16),
+    ("pk_d", 300, 20, 8),
+    ("pk_e", 64, 41, 2),
+]
 
 CYCLES = int(os.environ.get("RAM_CYCLES", "4000"))
 
@@ -156,6 +164,43 @@ class TwoPort(Port):
         return self.check(self.sig("rd_data"))
 
 
+class PackedPort(TwoPort):
+    """A two-port wrapper whose entries share words, written one lane at a time."""
+
+    def __init__(self, dut, name, depth, width, lanes, rng):
+        super().__init__(dut, name, depth, width, rng)
+        self.lanes = lanes
+
+    def neighbour(self, address):
+        """Another entry of the same word, where the depth allows one."""
+        word = address - address % self.lanes
+        lanes = [word + lane for lane in range(self.lanes) if word + lane < self.depth]
+        return self.rng.choice(lanes)
+
+    def drive(self):
+        read = self.rng.random() < 0.7
+        write = self.rng.random() < 0.6
+        rd_address = self.address()
+        draw = self.rng.random()
+        if draw < 0.2:
+            wr_address = rd_address
+        elif draw < 0.5:
+            # a write beside the read must keep the entry being read
+            wr_address = self.neighbour(rd_address)
+        else:
+            wr_address = self.address()
+        data = self.rng.getrandbits(self.width)
+        self.sig("rd_en").value = int(read)
+        self.sig("rd_addr").value = rd_address
+        self.sig("wr_en").value = int(write)
+        self.sig("wr_addr").value = wr_address
+        self.sig("wr_data").value = data
+        if read:
+            self.expect_read(rd_address)
+        if write:
+            self.mem[wr_address] = data
+
+
 def macros_built():
     return os.environ.get("RAM_MACROS", "0") == "1"
 
@@ -164,24 +209,28 @@ def macros_built():
 async def test_mapping(dut):
     """Each wrapper holds flops or the macro tiles the mapping rule names."""
     problems = []
-    for ports, table in ((ONE_PORT, ONE_PORT_MACROS), (TWO_PORT, TWO_PORT_MACROS)):
-        for name, depth, width in ports:
-            wrapper = getattr(dut, f"u_{name}")
-            if not macros_built() or depth * width <= FLOP_LIMIT:
-                if not hasattr(wrapper, "g_array"):
-                    problems.append(f"{name}: no flop array")
-                continue
-            macro, rows, cols = chosen_macro(table, depth, width)
-            suffix = "g_" + macro.split("_")[-1]
-            block = wrapper.g_macro
-            for row in range(rows):
-                for col in range(cols):
-                    tile = block.g_row[row].g_col[col]
-                    if not hasattr(tile, suffix):
-                        problems.append(f"{name}: tile {row},{col} is not {macro}")
-            if len(block.g_row) != rows or len(block.g_row[0].g_col) != cols:
-                problems.append(f"{name}: {len(block.g_row)} by {len(block.g_row[0].g_col)} tiles, expected {rows} by {cols}")
-            dut._log.info("%s (%d x %d): %d x %d %s", name, depth, width, rows, cols, macro)
+    # a packed wrapper is tiled as an array of words, each LANES entries wide
+    tiled = [(name, depth, width, table, depth, width) for ports, table in
+             ((ONE_PORT, ONE_PORT_MACROS), (TWO_PORT, TWO_PORT_MACROS)) for name, depth, width in ports]
+    tiled += [(name, depth, width, TWO_PORT_MACROS, math.ceil(depth / lanes), width * lanes)
+              for name, depth, width, lanes in PACKED]
+    for name, depth, width, table, words, word_width in tiled:
+        wrapper = getattr(dut, f"u_{name}")
+        if not macros_built() or depth * width <= FLOP_LIMIT:
+            if not hasattr(wrapper, "g_array"):
+                problems.append(f"{name}: no flop array")
+            continue
+        macro, rows, cols = chosen_macro(table, words, word_width)
+        suffix = "g_" + macro.split("_")[-1]
+        block = wrapper.g_macro
+        for row in range(rows):
+            for col in range(cols):
+                tile = block.g_row[row].g_col[col]
+                if not hasattr(tile, suffix):
+                    problems.append(f"{name}: tile {row},{col} is not {macro}")
+        if len(block.g_row) != rows or len(block.g_row[0].g_col) != cols:
+            problems.append(f"{name}: {len(block.g_row)} by {len(block.g_row[0].g_col)} tiles, expected {rows} by {cols}")
+        dut._log.info("%s (%d x %d): %d x %d %s", name, depth, width, rows, cols, macro)
     assert not problems, "; ".join(problems)
 
 
@@ -191,6 +240,7 @@ async def test_random_access(dut):
     rng = random.Random(int(os.environ.get("COCOTB_RANDOM_SEED", "1")))
     ports = [OnePort(dut, *config, rng) for config in ONE_PORT]
     ports += [TwoPort(dut, *config, rng) for config in TWO_PORT]
+    ports += [PackedPort(dut, *config, rng) for config in PACKED]
     for port in ports:
         port.idle()
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())

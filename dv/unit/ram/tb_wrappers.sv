@@ -85,6 +85,41 @@ module tb_wrappers;
   logic [5:0] tp_e_wr_addr;
   logic [40:0] tp_e_wr_data;
 
+  logic pk_a_rd_en;
+  logic [11:0] pk_a_rd_addr;
+  logic [11:0] pk_a_rd_data;
+  logic pk_a_wr_en;
+  logic [11:0] pk_a_wr_addr;
+  logic [11:0] pk_a_wr_data;
+
+  logic pk_b_rd_en;
+  logic [11:0] pk_b_rd_addr;
+  logic [80:0] pk_b_rd_data;
+  logic pk_b_wr_en;
+  logic [11:0] pk_b_wr_addr;
+  logic [80:0] pk_b_wr_data;
+
+  logic pk_c_rd_en;
+  logic [11:0] pk_c_rd_addr;
+  logic [10:0] pk_c_rd_data;
+  logic pk_c_wr_en;
+  logic [11:0] pk_c_wr_addr;
+  logic [10:0] pk_c_wr_data;
+
+  logic pk_d_rd_en;
+  logic [8:0] pk_d_rd_addr;
+  logic [19:0] pk_d_rd_data;
+  logic pk_d_wr_en;
+  logic [8:0] pk_d_wr_addr;
+  logic [19:0] pk_d_wr_data;
+
+  logic pk_e_rd_en;
+  logic [5:0] pk_e_rd_addr;
+  logic [40:0] pk_e_rd_data;
+  logic pk_e_wr_en;
+  logic [5:0] pk_e_wr_addr;
+  logic [40:0] pk_e_wr_data;
+
   cvy_ram_sp #(
       .DEPTH(256),
       .WIDTH(256)
@@ -244,6 +279,76 @@ module tb_wrappers;
       .wr_en(tp_e_wr_en),
       .wr_addr(tp_e_wr_addr),
       .wr_data(tp_e_wr_data)
+  );
+
+  cvy_ram_tp_packed #(
+      .DEPTH(4096),
+      .WIDTH(12),
+      .LANES(16)
+  ) u_pk_a (
+      .clk(clk),
+      .rd_en(pk_a_rd_en),
+      .rd_addr(pk_a_rd_addr),
+      .rd_data(pk_a_rd_data),
+      .wr_en(pk_a_wr_en),
+      .wr_addr(pk_a_wr_addr),
+      .wr_data(pk_a_wr_data)
+  );
+
+  cvy_ram_tp_packed #(
+      .DEPTH(4096),
+      .WIDTH(81),
+      .LANES(16)
+  ) u_pk_b (
+      .clk(clk),
+      .rd_en(pk_b_rd_en),
+      .rd_addr(pk_b_rd_addr),
+      .rd_data(pk_b_rd_data),
+      .wr_en(pk_b_wr_en),
+      .wr_addr(pk_b_wr_addr),
+      .wr_data(pk_b_wr_data)
+  );
+
+  cvy_ram_tp_packed #(
+      .DEPTH(4096),
+      .WIDTH(11),
+      .LANES(16)
+  ) u_pk_c (
+      .clk(clk),
+      .rd_en(pk_c_rd_en),
+      .rd_addr(pk_c_rd_addr),
+      .rd_data(pk_c_rd_data),
+      .wr_en(pk_c_wr_en),
+      .wr_addr(pk_c_wr_addr),
+      .wr_data(pk_c_wr_data)
+  );
+
+  cvy_ram_tp_packed #(
+      .DEPTH(300),
+      .WIDTH(20),
+      .LANES(8)
+  ) u_pk_d (
+      .clk(clk),
+      .rd_en(pk_d_rd_en),
+      .rd_addr(pk_d_rd_addr),
+      .rd_data(pk_d_rd_data),
+      .wr_en(pk_d_wr_en),
+      .wr_addr(pk_d_wr_addr),
+      .wr_data(pk_d_wr_data)
+  );
+
+  cvy_ram_tp_packed #(
+      .DEPTH(64),
+      .WIDTH(41),
+      .LANES(2)
+  ) u_pk_e (
+      .clk(clk),
+      .rd_en(pk_e_rd_en),
+      .rd_addr(pk_e_rd_addr),
+      .rd_data(pk_e_rd_data),
+      .wr_en(pk_e_wr_en),
+      .wr_addr(pk_e_wr_addr),
+      .wr_data(pk_e_wr_data)
   );
 
 endmodule
