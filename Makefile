@@ -115,7 +115,7 @@ run-unit-%: venv-ready
 	@$(call require,dv/unit/$*/test_$*.py $(if $(filter pytest,$(kind)),,rtl/include $(call unit_inputs,$*)),$(run)/sim.log)
 	@if [ $(kind) = pytest ]; then \
 	  echo "unit $*: pytest"; \
-	  $(call run_logged,$(run),env PYTHONPYCACHEPREFIX=$(CURDIR)/$(BUILD)/pycache \
+	  $(call run_logged,$(run),env PYTHONPYCACHEPREFIX=$(CURDIR)/$(BUILD)/pycache RAM_BUILD=$(run)/runs \
 	    $(VENV_PYTHON) -m pytest -p no:cacheprovider -q dv/unit/$* --junitxml=$(run)/results.xml); \
 	else \
 	  $(call file_list,$(call unit_inputs,$*),$(run)); \
