@@ -274,6 +274,25 @@ Each module runs as its own simulation, on the seed given by ``SEED``.
        reset, reset values, one closing beat per transmit port, the first
        received frame discarded, traffic correct afterwards
      - Reset and initialization
+   * - ``test_first_access.test_first_access_after_reset``
+     - every port offered a transfer from the first cycle after reset: no
+       ready or valid during reset, a register write and read in that cycle,
+       every command refused before ``INIT_DONE`` without effect, every
+       receive port taking its first beat in the cycle after the first cycle
+       that holds ``INIT_DONE``, closing beats first on all 20 transmit ports
+     - Reset and initialization, Registers
+   * - ``test_first_access.test_commands_at_init_done``
+     - each command written one cycle before ``INIT_DONE`` (refused) and in
+       the first cycle that holds it (accepted)
+     - Reset and initialization, Table commands, Keys
+   * - ``test_first_access.test_reset_during_init``, ``test_one_cycle_reset``
+     - reset in the middle of initialization and for one cycle, with sources
+       offering throughout: initialization restarts, first-cycle checks again
+     - Reset and initialization
+   * - ``test_first_access.test_reset_in_access``
+     - reset in each cycle of a register write and read and of a busy table,
+       state and key command: nothing of the cut transfer remains
+     - Reset and initialization, Registers
    * - ``test_backpressure.test_backpressure``
      - random and bursty ready on every transmit port under load, port speeds
        including 0 and values above 10; transmit drops only where counted

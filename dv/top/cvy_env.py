@@ -796,6 +796,13 @@ class CvyEnv:
             # acts at the first clock edge, so a random start state shows there
             if loud and (self.powered or cycle > 0):
                 self.errors.append("in reset cycle %d of %d: %s" % (cycle + 1, cycles, ", ".join(loud)))
+        self.forget()
+        await RisingEdge(self.dut.clk)
+        self.release()
+
+    def forget(self):
+        """Returns the model, the scoreboard and the transmit monitors to
+        their state after a reset."""
         self.model.reset()
         self.epoch = 0
         self.logged_drops = 0
@@ -805,8 +812,6 @@ class CvyEnv:
         for monitor in self.monitors:
             monitor.new_epoch()
         self.can_tx.new_epoch()
-        await RisingEdge(self.dut.clk)
-        self.release()
 
     async def wait_init(self, limit=12000):
         start = sim_ns()
