@@ -722,7 +722,7 @@ honored on read-write (RW) registers and on ``KEY_VALUE``.
    * - 0x0008
      - STATUS
      - RO
-     - 0
+     - 0x0000000A
      - 0 INIT_DONE, 1 CMD_BUSY, 2 CMD_VALID, 3 ST_BUSY, 4 KEY_BUSY
    * - 0x000C
      - FREE_CELLS
@@ -1245,9 +1245,10 @@ Reset and initialization
 ``can_rx_ready`` is low, every ``tvalid`` and ``can_tx_valid`` is low, and
 registers return to their reset values. After reset the block initializes
 its tables, state and buffer (about 4,200 cycles) and then sets
-``STATUS.INIT_DONE``. Registers other than the commands work from the first
-cycle after reset. Receive ports accept beats from the cycle after
-``INIT_DONE`` is set.
+``STATUS.INIT_DONE``. Until then ``CMD_BUSY`` and ``ST_BUSY`` read as one,
+because the sweeps occupy the command paths. Registers other than the
+commands work from the first cycle after reset. Receive ports accept beats
+from the cycle after ``INIT_DONE`` is set.
 
 A reset can cut a frame in both directions. After initialization each
 Ethernet receive port and each CAN bus discards beats up to and including

@@ -373,7 +373,9 @@ class CvyModel:
                                     self.regs[sec_reg(profile, REG_SEC_WINDOW)])
 
     def status(self):
-        return (STATUS_INIT_DONE if self.init_done else 0) | (STATUS_CMD_VALID if self.cmd_valid else 0)
+        # the command paths read as busy until initialization is done
+        busy = 0 if self.init_done else STATUS_CMD_BUSY | STATUS_ST_BUSY
+        return (STATUS_INIT_DONE if self.init_done else 0) | (STATUS_CMD_VALID if self.cmd_valid else 0) | busy
 
     def irq(self):
         return bool(self.irq_status & self.regs[REG_IRQ_ENABLE])
