@@ -397,29 +397,42 @@ effort.
      - ``cvy_buf``
      - ``cvy_ing``
    * - cells
-     - 12,165
-     - 93,051
+     - 12,102
+     - 97,966
    * - registers
-     - 2,525
-     - 24,714
+     - 2,499
+     - 25,581
    * - cell and macro area
-     - 98,009 um\ :sup:`2`
-     - 19,231 um\ :sup:`2`
+     - 70,486 um\ :sup:`2`
+     - 19,708 um\ :sup:`2`
    * - macros
-     - 183: 164 ``fakeregfile_128x64``, 2 ``fakeram7_2048x39``,
+     - 83: 64 ``fakeregfile_128x64``, 2 ``fakeram7_2048x39``,
        1 ``fakeram7_128x64``, 16 ``fakeram7_256x256``
      - 65 ``fakeregfile_32x46``
    * - worst setup slack
-     - 7.0 ps
-     - -27.5 ps
+     - 236.1 ps
+     - 214.6 ps
    * - total negative slack
      - 0.0 ps
-     - -320.2 ps
+     - 0.0 ps
 
-The ingress misses the clock on one channel's record queue, from the phase
-state of its store to the head registers of the queue
-(``g_chan[*].u_chan.u_store.phase_from[*] -> g_chan[*].u_chan.u_fifo.view_valid``
-and ``view_low[*]``, 15 endpoints), and by -12.7 ps on one bit of
-``ing_cell_wr_data`` from the same store. Which channel fails changes from
-run to run. Over the last four runs the worst slack of this path ranged
-from -41.4 ps to a run in which it met the clock.
+The ingress meets the clock with 214.6 ps to spare, on ``ing_cell_wr_data``
+from the state of a store. The record queues have 223.4 ps, the tunnel
+splitter 237.1 ps and the phase logic of the stores
+(``g_chan[*].u_chan.u_store.phase_from[*]``) 240.7 ps. The tunnel and store
+paths missed the clock by up to 27.5 ps before three changes:
+
+- The saved key and the PDU message fields are loaded from the record's own
+  bits instead of ``key_now`` and the phase decode. Their wide loads had put
+  nets of 30 to 79 loads in the middle of the phase logic, and the timing
+  report times such nets unbuffered.
+- The abort grant comes from a registered turn, as the descriptor grant
+  does, so the phase logic of one store no longer reaches the state of
+  another through a round robin.
+- The tunnel splitter compares both candidate positions of a header or of
+  the PDU count, and ``t_hdr_new`` or ``tun_start_s4`` then picks a result.
+
+The counts of a record queue take the late push as a select between two
+sums. In the full design, before that change, the path from the record
+stage of an Ethernet port (``u_rec.beat_index_s7``) to the count of its
+queue had the least slack of the ingress, 15.8 ps.

@@ -65,8 +65,8 @@ module cvy_ing_chan (
   parameter DEPTH = 32;
 
   localparam FREE_W = $clog2(DEPTH) + 1;
-  localparam CTRL_W = 8 + REASON_W;
-  localparam REC_W = 1 + 1 + KEY_W + STAMP_W + FRAC_W + 3 + 32 + 1 + 1 + CELL_W + 1 + BEAT_W + 1 + 1 + LEN_W + REASON_W + 1 + REASON_W + STAMP_W + 1;
+  localparam CTRL_W = 9 + REASON_W;
+  localparam REC_W = 1 + 1 + KEY_W + STAMP_W + FRAC_W + 3 + 32 + 1 + 1 + CELL_W + 1 + BEAT_W + 1 + 1 + LEN_W + REASON_W + 1 + REASON_W + STAMP_W + 1 + 1;
 
   input wire clk;
   input wire rst_n;
@@ -134,6 +134,7 @@ module cvy_ing_chan (
   wire [REC_W-1:0] head_data;
   wire head_spec_abort;
   wire head_key_valid;
+  wire head_key_load;
   wire [KEY_W-1:0] head_key;
   wire [STAMP_W-1:0] head_key_stamp;
   wire [FRAC_W-1:0] head_key_frac;
@@ -153,8 +154,9 @@ module cvy_ing_chan (
   wire [STAMP_W-1:0] head_end_stamp;
   wire head_end_drop;
 
-  // the fields that steer the store sit in the low bits, which the queue
-  // hands out from registers
+  // The fields that steer the store sit in the low bits, which the queue
+  // hands out from registers. The key bit is carried twice, so the wide load
+  // of the saved key has a register of its own.
   assign push_data = {
     rec_key,
     rec_key_stamp,
@@ -169,6 +171,7 @@ module cvy_ing_chan (
     rec_end_stamp,
     rec_spec_abort,
     rec_key_valid,
+    rec_key_valid,
     rec_cell_valid,
     rec_cell_last,
     rec_tail_valid,
@@ -177,7 +180,7 @@ module cvy_ing_chan (
     rec_end_valid,
     rec_end_drop
   };
-  assign {head_key, head_key_stamp, head_key_frac, head_key_flags, head_key_stamp32, head_cell_data, head_tail_data, head_close_kind, head_close_len, head_end_reason, head_end_stamp, head_spec_abort, head_key_valid, head_cell_valid, head_cell_last, head_tail_valid, head_close_valid, head_close_reason, head_end_valid, head_end_drop} = head_data;
+  assign {head_key, head_key_stamp, head_key_frac, head_key_flags, head_key_stamp32, head_cell_data, head_tail_data, head_close_kind, head_close_len, head_end_reason, head_end_stamp, head_spec_abort, head_key_valid, head_key_load, head_cell_valid, head_cell_last, head_tail_valid, head_close_valid, head_close_reason, head_end_valid, head_end_drop} = head_data;
 
   assign key_frac = head_key_frac;
 
@@ -204,6 +207,7 @@ module cvy_ing_chan (
       .head_pop(head_pop),
       .rec_spec_abort(head_spec_abort),
       .rec_key_valid(head_key_valid),
+      .rec_key_load(head_key_load),
       .rec_key(head_key),
       .rec_key_stamp(head_key_stamp),
       .rec_key_flags(head_key_flags),

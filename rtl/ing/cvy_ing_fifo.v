@@ -53,6 +53,8 @@ module cvy_ing_fifo (
   wire [SLOT_CNT_W-1:0] land_at;
   wire [SLOT_CNT_W-1:0] slots_next;
   wire pop_fire;
+  wire [COUNT_W-1:0] count_keep;
+  wire [COUNT_W-1:0] in_ram_keep;
   wire [HEAD_W-1:0] low_next[0:SLOTS-1];
   integer index;
 
@@ -68,6 +70,10 @@ module cvy_ing_fifo (
   assign rd_en = (in_ram != {COUNT_W{1'b0}}) &&
       (slot_count + {{(SLOT_CNT_W - 1) {1'b0}}, read_pending} < SLOT_FULL);
   assign free = DEPTH[COUNT_W-1:0] - count;
+
+  // the late push only picks between two sums
+  assign count_keep = count - {{(COUNT_W - 1) {1'b0}}, popped};
+  assign in_ram_keep = in_ram - {{(COUNT_W - 1) {1'b0}}, rd_en};
 
   cvy_ram_tp #(
       .DEPTH(DEPTH),
@@ -98,8 +104,8 @@ module cvy_ing_fifo (
       if (rd_en) begin
         rd_ptr <= rd_ptr + 1'b1;
       end
-      count <= count + {{(COUNT_W - 1) {1'b0}}, push} - {{(COUNT_W - 1) {1'b0}}, popped};
-      in_ram <= in_ram + {{(COUNT_W - 1) {1'b0}}, push} - {{(COUNT_W - 1) {1'b0}}, rd_en};
+      count <= push ? (count_keep + 1'b1) : count_keep;
+      in_ram <= push ? (in_ram_keep + 1'b1) : in_ram_keep;
       read_pending <= rd_en;
       popped <= pop_fire;
     end

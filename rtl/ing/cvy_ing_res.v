@@ -180,21 +180,35 @@ module cvy_ing_res (
   end
 
   // aborts wait in the output register until taken
-  wire abort_load;
+  //
+  // As for the descriptors, the grant comes from a registered turn, so a
+  // store's abort does not wait for the other channels' requests.
+  reg  [NUM_CHAN-1:0] abort_turn;
+  wire                abort_load;
+  wire [NUM_CHAN-1:0] abort_wait;
   wire [NUM_CHAN-1:0] abort_pick;
 
   assign abort_load  = !ing_abort_valid || ing_abort_ready;
-  assign abort_grant = abort_load ? abort_pick : {NUM_CHAN{1'b0}};
+  assign abort_grant = abort_load ? (abort_req & abort_turn) : {NUM_CHAN{1'b0}};
+  assign abort_wait  = abort_req & ~abort_turn;
 
   cvy_ing_rr #(
       .N(NUM_CHAN)
   ) u_abort_rr (
       .clk  (clk),
       .rst_n(rst_n),
-      .req  (abort_req),
-      .take (abort_load),
+      .req  (abort_wait),
+      .take (1'b1),
       .grant(abort_pick)
   );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_turn <= {{(NUM_CHAN - 1) {1'b0}}, 1'b1};
+    end else if (abort_wait != {NUM_CHAN{1'b0}}) begin
+      abort_turn <= abort_pick;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -202,9 +216,9 @@ module cvy_ing_res (
       ing_abort_handle <= {CELL_IDX_W{1'b0}};
       ing_abort_ncell  <= {NCELL_W{1'b0}};
     end else if (abort_load) begin
-      ing_abort_valid <= (abort_req != {NUM_CHAN{1'b0}});
+      ing_abort_valid <= ((abort_req & abort_turn) != {NUM_CHAN{1'b0}});
       for (c = 0; c < NUM_CHAN; c = c + 1) begin
-        if (abort_pick[c]) begin
+        if (abort_turn[c]) begin
           ing_abort_handle <= abort_handle[c*CELL_IDX_W+:CELL_IDX_W];
           ing_abort_ncell  <= abort_ncell[c*NCELL_W+:NCELL_W];
         end

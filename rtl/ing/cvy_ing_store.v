@@ -6,6 +6,7 @@ module cvy_ing_store (
     head_pop,
     rec_spec_abort,
     rec_key_valid,
+    rec_key_load,
     rec_key,
     rec_key_stamp,
     rec_key_flags,
@@ -79,6 +80,7 @@ module cvy_ing_store (
   output reg head_pop;
   input wire rec_spec_abort;
   input wire rec_key_valid;
+  input wire rec_key_load;
   input wire [KEY_W-1:0] rec_key;
   input wire [STAMP_W-1:0] rec_key_stamp;
   input wire [2:0] rec_key_flags;
@@ -152,7 +154,6 @@ module cvy_ing_store (
   wire spec_pending;
   wire key_now;
   wire key_wait;
-  wire key_fresh;
   wire keyed_now;
   wire entry_now;
   wire frame_entry_now;
@@ -166,12 +167,19 @@ module cvy_ing_store (
   wire [NUM_PHASE:0] open_need;
   reg [NUM_PHASE:0] below;
   wire [NUM_PHASE:0] first;
-  reg [NUM_PHASE:0] above_first;
-  reg [PHASE_W-1:0] current;
   wire later;
-  reg done;
-  reg end_merge;
+  wire any_open;
+  wire work;
+  wire has_cells;
+  wire spec_done;
+  wire close_done;
+  wire end_drop;
+  wire end_done;
+  wire step_done;
+  wire done;
+  wire end_merge;
   integer p;
+  integer q;
 
   assign spec_pending = rec_spec_abort && phase_from[PH_SPEC];
   assign key_now = head_valid && rec_key_valid && !key_done && !spec_pending && !end_block;
@@ -186,13 +194,13 @@ module cvy_ing_store (
   assign frame_entry_now = frame_entry || key_now;
   assign frame_entry_next = frame_entry || (key_now && room);
 
-  // The key fields are selected by the record alone, which keeps the wide
-  // selects off key_now. This differs from key_now only while a key waits
-  // or a speculative abort runs, and no close or end reads the fields then.
-  assign key_fresh = rec_key_valid && !key_done;
-  assign key_info = key_fresh ? rec_key : saved_key;
-  assign flags_info = key_fresh ? rec_key_flags : saved_flags;
-  assign stamp32_info = key_fresh ? rec_key_stamp32 : saved_stamp32;
+  // The key fields are saved in every cycle a record with a key is at the
+  // head, and read only from the saved copy. A close or drop never goes out
+  // in the first cycle of such a record, because that cycle takes the key or
+  // waits for it.
+  assign key_info = saved_key;
+  assign flags_info = saved_flags;
+  assign stamp32_info = saved_stamp32;
 
   // a key goes out only with room, in the cycle the room is seen
   assign key_valid = key_now && room;
@@ -215,91 +223,60 @@ module cvy_ing_store (
   end
 
   // The phase is kept as the set of phases still ahead, so the current
-  // phase is the first needed one of that set, and any other is later.
+  // phase is the first needed one of that set, and any other is later. The
+  // phases above the current one are exactly those with an open phase below.
   assign open_need = need & phase_from;
   assign first = open_need & ~below;
   assign later = |(open_need & ~first);
+  assign any_open = |open_need;
 
   always @(*) begin
-    below[0] = 1'b0;
-    above_first[0] = 1'b0;
-    for (p = 1; p <= NUM_PHASE; p = p + 1) begin
-      below[p] = below[p-1] || open_need[p-1];
-      above_first[p] = above_first[p-1] || first[p-1];
-    end
-    current = PH_DONE;
-    for (p = 0; p < NUM_PHASE; p = p + 1) begin
-      if (first[p]) begin
-        current = p[PHASE_W-1:0];
+    for (p = 0; p <= NUM_PHASE; p = p + 1) begin
+      below[p] = 1'b0;
+      for (q = 0; q < p; q = q + 1) begin
+        below[p] = below[p] || open_need[q];
       end
     end
   end
 
   // one phase per cycle; the end of a frame rides with its last close
+  assign work = head_valid && !key_wait;
+  assign has_cells = (owned != {NCELL_W{1'b0}});
+  assign spec_done = has_cells ? abort_grant : 1'b1;
+  assign close_done = !key_now &&
+      (close_ok ? desc_grant : has_cells ? abort_grant : (!drop_case || drop_ready));
+  assign end_drop = !frame_entry_now && rec_end_drop;
+  assign end_done = !key_now && (!end_drop || drop_ready);
+  assign end_merge = work && first[PH_CLOSE] && close_done && rec_end_valid &&
+      (frame_entry_now || !rec_end_drop);
+
+  // A grant or a write comes only with its own request. A pop phase is never
+  // the last of a record, so the late pop grant reaches no head pop.
+  assign step_done = wr_done ||
+      (work && ((first[PH_SPEC] && spec_done) || (first[PH_CLOSE] && close_done) ||
+                (first[PH_END] && end_done)));
+  assign done = step_done || pop_grant || pop_empty;
+
   always @(*) begin
-    pop_req = 1'b0;
-    wr_req = 1'b0;
+    pop_req = work && (first[PH_CUR] || first[PH_NEXT] || first[PH_HEAD]);
+    wr_req = work && (first[PH_WRITE] || first[PH_TAIL]);
     wr_cell = cur_cell;
-    wr_data = rec_cell_data;
-    wr_next = next_cell;
-    desc_req = 1'b0;
-    abort_req = 1'b0;
-    drop_valid = 1'b0;
-    drop_reason = (rec_close_reason != RSN_NONE) ? rec_close_reason : RSN_ROQ_FULL;
-    drop_source = keyed_now ? key_info[KEY_SRC_LSB+:PORT_W] : source;
-    done = 1'b0;
-    end_merge = 1'b0;
-    if (head_valid && !key_wait) begin
-      case (current)
-        PH_SPEC: begin
-          abort_req = (owned != {NCELL_W{1'b0}});
-          done = abort_req ? abort_grant : 1'b1;
-        end
-        PH_CUR, PH_NEXT, PH_HEAD: begin
-          pop_req = 1'b1;
-          done = pop_grant || pop_empty;
-        end
-        PH_WRITE: begin
-          wr_req = 1'b1;
-          done   = wr_done;
-        end
-        PH_TAIL: begin
-          wr_req = 1'b1;
-          wr_data = {{(CELL_W - BEAT_W) {1'b0}}, rec_tail_data};
-          wr_next = cur_cell;
-          done = wr_done;
-        end
-        PH_CLOSE: begin
-          if (key_now) begin
-            done = 1'b0;
-          end else if (close_ok) begin
-            desc_req = 1'b1;
-            done = desc_grant;
-          end else begin
-            abort_req = (owned != {NCELL_W{1'b0}}) && (!drop_case || drop_ready);
-            drop_valid = drop_case && (abort_req ? abort_grant : drop_ready);
-            done = (owned != {NCELL_W{1'b0}}) ? abort_grant : (!drop_case || drop_ready);
-          end
-          end_merge = done && rec_end_valid && (frame_entry_now || !rec_end_drop);
-        end
-        PH_END: begin
-          if (key_now) begin
-            done = 1'b0;
-          end else if (!frame_entry_now && rec_end_drop) begin
-            drop_valid = drop_ready;
-            drop_reason = rec_end_reason;
-            drop_source = source;
-            done = drop_ready;
-          end else begin
-            done = 1'b1;
-          end
-        end
-        default: begin
-          done = 1'b0;
-        end
-      endcase
+    wr_data = first[PH_TAIL] ? {{(CELL_W - BEAT_W) {1'b0}}, rec_tail_data} : rec_cell_data;
+    wr_next = first[PH_TAIL] ? cur_cell : next_cell;
+    desc_req = work && first[PH_CLOSE] && !key_now && close_ok;
+    abort_req = work && has_cells &&
+        (first[PH_SPEC] || (first[PH_CLOSE] && !key_now && !close_ok && (!drop_case || drop_ready)));
+    drop_valid = work && !key_now &&
+        ((first[PH_CLOSE] && !close_ok && drop_case && (has_cells ? abort_grant : drop_ready)) ||
+         (first[PH_END] && end_drop && drop_ready));
+    if (first[PH_END]) begin
+      drop_reason = rec_end_reason;
+      drop_source = source;
+    end else begin
+      drop_reason = (rec_close_reason != RSN_NONE) ? rec_close_reason : RSN_ROQ_FULL;
+      drop_source = keyed_now ? key_info[KEY_SRC_LSB+:PORT_W] : source;
     end
-    head_pop = head_valid && !key_wait && ((current == PH_DONE) || (done && (!later || end_merge)));
+    head_pop = work && (!any_open || (step_done && (!later || end_merge)));
   end
 
   // descriptor of the stored chain
@@ -328,8 +305,8 @@ module cvy_ing_store (
   wire chain_reset;
   wire end_now;
 
-  assign chain_reset = done && ((current == PH_SPEC) || (current == PH_CLOSE));
-  assign end_now = (done && (current == PH_END)) || end_merge;
+  assign chain_reset = done && (first[PH_SPEC] || first[PH_CLOSE]);
+  assign end_now = (done && first[PH_END]) || end_merge;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -372,7 +349,7 @@ module cvy_ing_store (
           key_done <= 1'b1;
         end
         if (done) begin
-          phase_from <= above_first;
+          phase_from <= below;
         end
       end
 
@@ -380,49 +357,51 @@ module cvy_ing_store (
       if (key_now) begin
         keyed <= 1'b1;
         entry <= room;
-        saved_key <= rec_key;
-        saved_flags <= rec_key_flags;
-        saved_stamp32 <= rec_key_stamp32;
         if (!room) begin
           dead <= 1'b1;
         end
       end
+      if (head_valid && rec_key_load) begin
+        saved_key <= rec_key;
+        saved_flags <= rec_key_flags;
+        saved_stamp32 <= rec_key_stamp32;
+      end
       frame_entry <= frame_entry_next;
 
-      // cells
-      if (done && (current == PH_CUR || current == PH_NEXT || current == PH_HEAD)) begin
-        if (pop_grant) begin
-          owned <= owned + 1'b1;
-          if (current == PH_NEXT) begin
-            next_cell <= pop_cell;
-            next_ok   <= 1'b1;
-          end else begin
-            cur_cell <= pop_cell;
-            cur_ok   <= (current == PH_CUR);
-          end
-          if (!head_ok) begin
-            head_cell <= pop_cell;
-            head_ok   <= 1'b1;
-          end
+      // cells. A grant comes only in a pop phase, so the cells load on the
+      // grant alone and not on done.
+      if (pop_grant) begin
+        owned <= owned + 1'b1;
+        if (first[PH_NEXT]) begin
+          next_cell <= pop_cell;
+          next_ok   <= 1'b1;
         end else begin
-          dead <= 1'b1;
+          cur_cell <= pop_cell;
+          cur_ok   <= first[PH_CUR];
         end
+        if (!head_ok) begin
+          head_cell <= pop_cell;
+        end
+        head_ok <= 1'b1;
       end
-      if (done && current == PH_WRITE) begin
+      if (pop_empty) begin
+        dead <= 1'b1;
+      end
+      if (wr_done && first[PH_WRITE]) begin
         cur_cell <= next_cell;
         cur_ok   <= next_ok;
         next_ok  <= 1'b0;
       end
-      if (done && current == PH_TAIL) begin
+      if (wr_done && first[PH_TAIL]) begin
         cur_ok <= 1'b0;
       end
 
-      // close. The message fields follow the record while the close waits,
-      // so only pdu_valid hangs on its grant.
-      if (done && current == PH_CLOSE && (close_ok || !drop_case)) begin
+      // close. The message fields follow every record with a close, so only
+      // pdu_valid hangs on the phase and its grant.
+      if (done && first[PH_CLOSE] && (close_ok || !drop_case)) begin
         pdu_valid <= 1'b1;
       end
-      if (current == PH_CLOSE) begin
+      if (head_valid && rec_close_valid) begin
         pdu_handle_valid <= close_ok;
         pdu_handle <= close_ok ? head_cell : {CELL_IDX_W{1'b0}};
         pdu_len <= rec_close_len;

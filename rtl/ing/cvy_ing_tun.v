@@ -158,9 +158,15 @@ module cvy_ing_tun (
   wire [POS_W-1:0] p0_hdr;
   wire [1:0] phase;
   wire [3:0] lanes;
+  wire count_at_start;
+  wire count_at_state;
   wire count_hit;
   wire [7:0] count_byte;
+  wire [7:0] count_byte_start;
+  wire [7:0] count_byte_state;
   wire count_ok;
+  wire hdr_at_sum;
+  wire hdr_at_base;
   wire hdr_hit;
   wire [WIN_W-1:0] window;
   wire [2:0] hdr_lane;
@@ -203,9 +209,18 @@ module cvy_ing_tun (
   // beat lies before the frame end when its lane is below the bytes of the
   // beat, which the frame length gives without a wide compare.
   assign lanes = frame_len_s4[3:0] - {beat_index_s4[0], 3'b000};
-  assign count_hit = active && (phase == PH_COUNT) && (beat_index_s4 == {1'b0, p0[POS_W-1:3]}) &&
-      (!beat_last_s4 || ({1'b0, p0[2:0]} < lanes));
-  assign count_byte = byte_of(beat_data_s4, p0[2:0]);
+
+  // The count is looked for at both of its candidate positions, and the
+  // start of the tunnel picks a result, which keeps tun_start_s4 off the
+  // compares and the byte select.
+  assign count_at_start = (beat_index_s4 == {1'b0, tun_p0_s4[POS_W-1:3]}) &&
+      (!beat_last_s4 || ({1'b0, tun_p0_s4[2:0]} < lanes));
+  assign count_at_state = t_active && !first_beat && (beat_index_s4 == {1'b0, t_p0[POS_W-1:3]}) &&
+      (!beat_last_s4 || ({1'b0, t_p0[2:0]} < lanes));
+  assign count_hit = (phase == PH_COUNT) && (tun_start_s4 ? count_at_start : count_at_state);
+  assign count_byte_start = byte_of(beat_data_s4, tun_p0_s4[2:0]);
+  assign count_byte_state = byte_of(beat_data_s4, t_p0[2:0]);
+  assign count_byte = tun_start_s4 ? count_byte_start : count_byte_state;
   assign count_ok = (count_byte != 8'd0) && (count_byte <= TUN_MAX_PDUS);
 
   // the last header byte sits in this beat, its first up to two beats back
@@ -215,13 +230,17 @@ module cvy_ing_tun (
   // next sum read each candidate before the flag selects.
   assign t_hdr_last = t_hdr_new ? t_hdr_sum : t_hdr_base;
 
-  assign hdr_hit = active && (phase == PH_HDR) && (beat_index_s4 == {1'b0, t_hdr_last[POS_W-1:3]}) &&
-      (beat_index_s4 <= LAST_PARSED_BEAT) && (!beat_last_s4 || ({1'b0, t_hdr_last[2:0]} < lanes));
+  assign hdr_at_sum = (beat_index_s4 == {1'b0, t_hdr_sum[POS_W-1:3]}) &&
+      (!beat_last_s4 || ({1'b0, t_hdr_sum[2:0]} < lanes));
+  assign hdr_at_base = (beat_index_s4 == {1'b0, t_hdr_base[POS_W-1:3]}) &&
+      (!beat_last_s4 || ({1'b0, t_hdr_base[2:0]} < lanes));
+  assign hdr_hit = active && (phase == PH_HDR) && (beat_index_s4 <= LAST_PARSED_BEAT) &&
+      (t_hdr_new ? hdr_at_sum : hdr_at_base);
   assign window = {{BEAT_W{1'b0}}, beat_data_s4, win1, win2};
   assign hdr_lane = t_hdr_last[2:0];
   assign hdr_len = t_hdr_new ? window[({2'b00, t_hdr_sum[2:0]}+HDR_FIRST+6)*8+:8] :
       window[({2'b00, t_hdr_base[2:0]}+HDR_FIRST+6)*8+:8];
-  assign hdr_ok = lane_ok[hdr_lane] && (!udp || csum_ok);
+  assign hdr_ok = (t_hdr_new ? lane_ok[t_hdr_sum[2:0]] : lane_ok[t_hdr_base[2:0]]) && (!udp || csum_ok);
 
   // the bus and length checks for every lane the header can end in, so the
   // lane only selects a result

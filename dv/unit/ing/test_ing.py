@@ -932,3 +932,38 @@ async def test_queue_full(dut):
     await env.drain()
     assert env.accepted == before + 4, "traffic did not recover"
     env.finish()
+
+
+@cocotb.test()
+async def test_shed_without_room(dut):
+    """Frames keyed while the record queues fill, then refused for lack of
+    reorder room and shed: each is reported exactly once."""
+    env = await setup(dut)
+    env.flexible = {m.RSN_BUF_FULL, m.RSN_ROQ_FULL}
+    env.buf.write_ready_rate = 0.0
+    for port in range(4):
+        if port < 2:
+            await env.send_eth(port, eth_frame(random.choice(["raw", "udp"]), random.randrange(1200, 1537)))
+        else:
+            pdus = [rand_pdu(fd=True) for _ in range(18)]
+            for pdu in pdus:
+                pdu["data"] = rand_payload(random.choice([48, 64]))
+            await env.send_eth(port, tunnel_frame(pdus, udp=port == 3))
+    while not all(source.idle() for source in env.sources):
+        await RisingEdge(dut.clk)
+    await ClockCycles(dut.clk, 50)
+
+    # the keys reach the stores only now, and find no room
+    for chan in range(4):
+        env.sta.room_forced[chan] = False
+    env.buf.write_ready_rate = 1.0
+    await env.drain()
+    refused = sum(count for (source, reason), count in env.seen_drops.items() if reason in env.flexible)
+    assert refused >= 4, "frames without room were not refused"
+
+    for chan in range(4):
+        env.sta.room_forced[chan] = None
+    for port in range(4):
+        await env.send_eth(port, eth_frame("udp", 300))
+    await env.drain()
+    env.finish()
