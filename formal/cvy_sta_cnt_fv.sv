@@ -160,7 +160,7 @@ module cvy_sta_cnt_fv (
 
   // read value and ram words
   wire [WORD_W-1:0] current_s9 = u_dut.current_s9;
-  wire [STATE_IDX_W-1:0] sweep_index = u_dut.sweep_index;
+  wire [STATE_IDX_W-1:0] sweep_index = u_dut.u_count_bank.sweep_index;
   wire [WORD_W-1:0] stored[0:2*TRACKED-1];
 
   genvar slot;
@@ -170,7 +170,7 @@ module cvy_sta_cnt_fv (
       for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
         localparam WORD = 2 * slot + bank;
         assign stored[WORD] =
-            u_dut.g_bank[bank].u_count_ram.g_array.mem[track[slot*STATE_IDX_W+:STATE_IDX_W]];
+            u_dut.u_count_bank.g_bank[bank].u_count_ram.g_array.mem[track[slot*STATE_IDX_W+:STATE_IDX_W]];
 
 `ifdef FORMAL
         // invariants for the induction
@@ -194,7 +194,7 @@ module cvy_sta_cnt_fv (
   always @(*) begin
     if (rst_n) begin
       p_read : assert (!valid_s9 || current_s9 == expected_s9);
-      p_bank : assert (!valid_s9 || u_dut.bank_s9 == bank_s9);
+      p_bank : assert (!valid_s9 || u_dut.u_count_bank.bank_s2 == bank_s9);
       p_result :
       assert (read_done == read_s11 &&
                   (!read_s11 || {read_drop, read_accept} == read_value_s11));
@@ -212,7 +212,7 @@ module cvy_sta_cnt_fv (
   default disable iff (!rst_n); a_read :
   assert property (valid_s9 |-> current_s9 == expected_s9);
   a_bank :
-  assert property (valid_s9 |-> u_dut.bank_s9 == bank_s9);
+  assert property (valid_s9 |-> u_dut.u_count_bank.bank_s2 == bank_s9);
   a_result :
   assert property (read_done == read_s11 &&
                    (!read_s11 || {read_drop, read_accept} == read_value_s11));

@@ -27,7 +27,6 @@ module cvy_csr_bank (
   localparam NUM_SLOT = 2 * NUM_WORD;
   localparam SLOT_W = WORD_W + 1;
   localparam [SLOT_W-1:0] LAST_SLOT = NUM_SLOT - 1;
-  localparam [WORD_W-1:0] LAST_WORD = NUM_WORD - 1;
   localparam [SLOT_W-1:0] FIRST_BANK1 = NUM_WORD;
   localparam DATA_W = 2 * COUNTER_W;
   localparam [1:0] SNAP_IDLE = 2'd0;
@@ -37,7 +36,7 @@ module cvy_csr_bank (
 
   input wire clk;
   input wire rst_n;
-  output reg init_done;
+  output wire init_done;
   input wire snap;
   input wire swap;
   output wire snap_busy;
@@ -48,7 +47,6 @@ module cvy_csr_bank (
   input wire rd_half;
   output wire [COUNTER_W-1:0] rd_data;
 
-  reg [WORD_W-1:0] sweep_index;
   reg live_bank;
   wire count_bank;
   reg [1:0] snap_state;
@@ -84,59 +82,11 @@ module cvy_csr_bank (
   wire valid_s1;
   wire bank_s1;
   wire [WORD_W-1:0] word_s1;
-  wire [1:0] ram_rd_en;
+  wire [PEND_BYTES_W+PEND_W-1:0] add_s1;
 
-  reg valid_s2;
-  reg read_s2;
+  wire unused_read_s2;
   reg half_s2;
-  reg bank_s2;
-  reg [WORD_W-1:0] word_s2;
-  reg [PEND_W-1:0] count_s2;
-  reg [PEND_BYTES_W-1:0] bytes_s2;
-  reg forward_s3_s2;
-  reg forward_s4_s2;
-  wire [DATA_W-1:0] ram_rdata_s2[0:1];
   wire [DATA_W-1:0] current_s2;
-  reg [DATA_W-1:0] next_s2;
-  wire [DATA_W-1:0] add_s2;
-  wire [DATA_W-1:0] sum_ram_s2;
-  wire [DATA_W-1:0] sum_s3_s2;
-  wire [DATA_W-1:0] sum_s4_s2;
-
-  function [DATA_W-1:0] add_halves;
-    input [DATA_W-1:0] value;
-    input [DATA_W-1:0] amount;
-    begin
-      add_halves = {
-        value[COUNTER_W+:COUNTER_W] + amount[COUNTER_W+:COUNTER_W],
-        value[0+:COUNTER_W] + amount[0+:COUNTER_W]
-      };
-    end
-  endfunction
-
-  reg valid_s3;
-  reg bank_s3;
-  reg [WORD_W-1:0] word_s3;
-  reg [DATA_W-1:0] value_s3;
-  reg [DATA_W-1:0] value_s4;
-
-  wire [1:0] ram_wr_en;
-  wire [WORD_W-1:0] ram_wr_addr;
-  wire [DATA_W-1:0] ram_wr_data;
-
-
-  // zero sweep after reset
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sweep_index <= {WORD_W{1'b0}};
-      init_done   <= 1'b0;
-    end else if (!init_done) begin
-      sweep_index <= sweep_index + 1'b1;
-      if (sweep_index == LAST_WORD) begin
-        init_done <= 1'b1;
-      end
-    end
-  end
 
   // Events of the swap cycle already count in the new bank, because the
   // swap pulse comes with the first outcome of the new bank.
@@ -303,94 +253,36 @@ module cvy_csr_bank (
   end
 
   // Read stage. A register read comes in the setup phase of its transfer
-  // and goes first, so its count is ready in the access cycle.
-  assign valid_s1  = rd_valid || skid_valid || pop;
-  assign bank_s1   = rd_valid ? !live_bank : (skid_valid ? skid_bank : queue_bank[0]);
-  assign word_s1   = rd_valid ? rd_word : (skid_valid ? skid_word : queue_word[0]);
-  assign ram_rd_en = {valid_s1 && bank_s1, valid_s1 && !bank_s1};
+  // and goes first, so its count is ready in the access cycle. A read
+  // returns one half and clears it.
+  assign valid_s1 = rd_valid || skid_valid || pop;
+  assign bank_s1  = rd_valid ? !live_bank : (skid_valid ? skid_bank : queue_bank[0]);
+  assign word_s1  = rd_valid ? rd_word : (skid_valid ? skid_word : queue_word[0]);
+  assign add_s1   = skid_valid ? {skid_bytes, skid_count} : {queue_bytes[0], queue_count[0]};
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s2 <= 1'b0;
-      read_s2 <= 1'b0;
-      forward_s3_s2 <= 1'b0;
-      forward_s4_s2 <= 1'b0;
-    end else begin
-      valid_s2 <= valid_s1;
-      read_s2 <= rd_valid;
-      forward_s3_s2 <= valid_s2 && (bank_s2 == bank_s1) && (word_s2 == word_s1);
-      forward_s4_s2 <= valid_s3 && (bank_s3 == bank_s1) && (word_s3 == word_s1);
-    end
-  end
+  cvy_cnt_bank #(
+      .DEPTH(NUM_WORD),
+      .HALF_W(COUNTER_W),
+      .LOW_ADD_W(PEND_W),
+      .HIGH_ADD_W(PEND_BYTES_W)
+  ) u_count_bank (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_done(init_done),
+      .valid_s1(valid_s1),
+      .read_s1(rd_valid),
+      .clear_s1({rd_half, !rd_half}),
+      .bank_s1(bank_s1),
+      .index_s1(word_s1),
+      .add_s1(add_s1),
+      .read_s2(unused_read_s2),
+      .current_s2(current_s2)
+  );
 
   always @(posedge clk) begin
-    half_s2  <= rd_half;
-    bank_s2  <= bank_s1;
-    word_s2  <= word_s1;
-    count_s2 <= skid_valid ? skid_count : queue_count[0];
-    bytes_s2 <= skid_valid ? skid_bytes : queue_bytes[0];
+    half_s2 <= rd_half;
   end
 
-  // Modify stage. The sums of all three sources are formed side by side
-  // and the forwarding selects among them, which keeps the select out of
-  // the adders' path. A read returns one half and clears it.
-  assign current_s2 = forward_s3_s2 ? value_s3 : (forward_s4_s2 ? value_s4 : ram_rdata_s2[bank_s2]);
   assign rd_data = half_s2 ? current_s2[COUNTER_W+:COUNTER_W] : current_s2[0+:COUNTER_W];
-  assign add_s2 = {
-    {(COUNTER_W - PEND_BYTES_W) {1'b0}}, bytes_s2, {(COUNTER_W - PEND_W) {1'b0}}, count_s2
-  };
-  assign sum_ram_s2 = add_halves(ram_rdata_s2[bank_s2], add_s2);
-  assign sum_s3_s2 = add_halves(value_s3, add_s2);
-  assign sum_s4_s2 = add_halves(value_s4, add_s2);
-
-  always @(*) begin
-    next_s2 = forward_s3_s2 ? sum_s3_s2 : (forward_s4_s2 ? sum_s4_s2 : sum_ram_s2);
-    if (read_s2) begin
-      next_s2 = current_s2;
-      if (half_s2) begin
-        next_s2[COUNTER_W+:COUNTER_W] = {COUNTER_W{1'b0}};
-      end else begin
-        next_s2[0+:COUNTER_W] = {COUNTER_W{1'b0}};
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s3 <= 1'b0;
-    end else begin
-      valid_s3 <= valid_s2;
-    end
-  end
-
-  always @(posedge clk) begin
-    bank_s3  <= bank_s2;
-    word_s3  <= word_s2;
-    value_s3 <= next_s2;
-    value_s4 <= value_s3;
-  end
-
-  // write stage, shared with the sweep
-  assign ram_wr_en   = init_done ? {valid_s3 && bank_s3, valid_s3 && !bank_s3} : 2'b11;
-  assign ram_wr_addr = init_done ? word_s3 : sweep_index;
-  assign ram_wr_data = init_done ? value_s3 : {DATA_W{1'b0}};
-
-  genvar bank;
-  generate
-    for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
-      cvy_ram_tp #(
-          .DEPTH(NUM_WORD),
-          .WIDTH(DATA_W)
-      ) u_count_ram (
-          .clk(clk),
-          .rd_en(ram_rd_en[bank]),
-          .rd_addr(word_s1),
-          .rd_data(ram_rdata_s2[bank]),
-          .wr_en(ram_wr_en[bank]),
-          .wr_addr(ram_wr_addr),
-          .wr_data(ram_wr_data)
-      );
-    end
-  endgenerate
 
 endmodule

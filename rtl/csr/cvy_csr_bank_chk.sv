@@ -5,13 +5,6 @@ module cvy_csr_bank_chk (
     swap,
     rd_valid,
     snap_busy,
-    valid_s2,
-    read_s2,
-    half_s2,
-    current_s2,
-    next_s2,
-    count_s2,
-    bytes_s2,
     count_bank,
     inc_count,
     inc_bytes,
@@ -30,7 +23,6 @@ module cvy_csr_bank_chk (
   parameter PEND_W = 13;
   parameter PEND_BYTES_W = 17;
 
-  localparam DATA_W = 2 * COUNTER_W;
   localparam NUM_SLOT = 2 * NUM_WORD;
   localparam SLOT_W = WORD_W + 1;
 
@@ -40,13 +32,6 @@ module cvy_csr_bank_chk (
   input wire swap;
   input wire rd_valid;
   input wire snap_busy;
-  input wire valid_s2;
-  input wire read_s2;
-  input wire half_s2;
-  input wire [DATA_W-1:0] current_s2;
-  input wire [DATA_W-1:0] next_s2;
-  input wire [PEND_W-1:0] count_s2;
-  input wire [PEND_BYTES_W-1:0] bytes_s2;
   input wire count_bank;
   input wire [NUM_WORD*INC_W-1:0] inc_count;
   input wire [NUM_BYTE_WORD*FRAME_LEN_W-1:0] inc_bytes;
@@ -102,16 +87,6 @@ module cvy_csr_bank_chk (
   a_read_settled :
   assert property (rd_valid |-> init_done && !snap_busy && !swap);
 
-  a_update_adds :
-  assert property (valid_s2 && !read_s2 |->
-                   next_s2[0+:COUNTER_W] == current_s2[0+:COUNTER_W] + COUNTER_W'(count_s2) &&
-                   next_s2[COUNTER_W+:COUNTER_W] == current_s2[COUNTER_W+:COUNTER_W] + COUNTER_W'(bytes_s2));
-
-  a_read_clears_half :
-  assert property (valid_s2 && read_s2 |->
-                   (half_s2 ? next_s2[COUNTER_W+:COUNTER_W] == 0 && next_s2[0+:COUNTER_W] == current_s2[0+:COUNTER_W] :
-                    next_s2[0+:COUNTER_W] == 0 && next_s2[COUNTER_W+:COUNTER_W] == current_s2[COUNTER_W+:COUNTER_W]));
-
 endmodule
 
 bind cvy_csr_bank cvy_csr_bank_chk #(
@@ -129,13 +104,6 @@ bind cvy_csr_bank cvy_csr_bank_chk #(
     .swap(swap),
     .rd_valid(rd_valid),
     .snap_busy(snap_busy),
-    .valid_s2(valid_s2),
-    .read_s2(read_s2),
-    .half_s2(half_s2),
-    .current_s2(current_s2),
-    .next_s2(next_s2),
-    .count_s2(count_s2),
-    .bytes_s2(bytes_s2),
     .count_bank(count_bank),
     .inc_count(inc_count),
     .inc_bytes(inc_bytes),
