@@ -21,6 +21,7 @@ module cvy_egr_decmerge (
   localparam GROUP_W = CELL_IDX_W - SLOT_W;
   localparam GROUPS = 1 << GROUP_W;
   localparam GROUP_BITS = NUM * SLOTS;
+  localparam SCAN_W = (SLOTS > GROUPS) ? SLOTS : GROUPS;
 
   localparam OUT_DEPTH = 8;
   localparam OUT_PTR_W = 3;
@@ -56,6 +57,7 @@ module cvy_egr_decmerge (
   reg [GROUPS-1:0] group_above_pending_q;
   wire [GROUPS-1:0] group_above_next;
   wire [GROUPS-1:0] pick_upper;
+  wire [GROUPS-1:0] pick_lowest;
   wire [GROUPS-1:0] pick_hot;
   wire pick;
 
@@ -75,6 +77,7 @@ module cvy_egr_decmerge (
   reg [SLOTS-1:0] find_skip_s2;
   reg find_after_read_s2;
   wire [SLOTS-1:0] find_free;
+  wire [SLOTS-1:0] find_free_upper;
   wire [SLOTS-1:0] find_above;
   wire [SLOTS-1:0] find_hot;
 
@@ -110,42 +113,17 @@ module cvy_egr_decmerge (
   genvar d;
   genvar g;
 
-  function [SLOTS-1:0] first_slot;
-    input [SLOTS-1:0] bits;
-    reg [SLOTS-1:0] below;
+  // Every position above the lowest set bit, so bits & ~above_first(bits)
+  // keeps the lowest one. Groups and slots share it, and the bits past the
+  // narrower of the two are dropped at its uses.
+  function [SCAN_W-1:0] above_first;
+    input [SCAN_W-1:0] bits;
     integer step;
     begin
-      below = bits << 1;
-      for (step = 1; step < SLOTS; step = step * 2) begin
-        below = below | (below << step);
+      above_first = bits << 1;
+      for (step = 1; step < SCAN_W; step = step * 2) begin
+        above_first = above_first | (above_first << step);
       end
-      first_slot = bits & ~below;
-    end
-  endfunction
-
-  function [GROUPS-1:0] first_group;
-    input [GROUPS-1:0] bits;
-    reg [GROUPS-1:0] below;
-    integer step;
-    begin
-      below = bits << 1;
-      for (step = 1; step < GROUPS; step = step * 2) begin
-        below = below | (below << step);
-      end
-      first_group = bits & ~below;
-    end
-  endfunction
-
-  function [GROUPS-1:0] groups_above;
-    input [GROUPS-1:0] hot;
-    reg [GROUPS-1:0] upper;
-    integer step;
-    begin
-      upper = hot << 1;
-      for (step = 1; step < GROUPS; step = step * 2) begin
-        upper = upper | (upper << step);
-      end
-      groups_above = upper;
     end
   endfunction
 
@@ -297,9 +275,10 @@ module cvy_egr_decmerge (
   // Pick: round robin over groups with pending rows. The mask follows the
   // pick a cycle late to keep it off the arbiter's path, so a group is often
   // picked twice in a row, which the find stage allows for.
-  assign group_above_next = view_valid_s1 ? groups_above(view_hot_s1) : group_above;
-  assign pick_upper = first_group(group_above_pending_q);
-  assign pick_hot = (|group_above_pending_q) ? pick_upper : first_group(group_pending_q);
+  assign group_above_next = view_valid_s1 ? above_first(view_hot_s1) : group_above;
+  assign pick_upper = group_above_pending_q & ~above_first(group_above_pending_q);
+  assign pick_lowest = group_pending_q & ~above_first(group_pending_q);
+  assign pick_hot = (|group_above_pending_q) ? pick_upper : pick_lowest;
   assign pick = room && (|group_pending_q);
 
   always @(posedge clk or negedge rst_n) begin
@@ -359,8 +338,9 @@ module cvy_egr_decmerge (
   // find: the next pending row after the group's last one
   assign find_free = find_slots_s2 & ~find_skip_s2 &
       ~({SLOTS{find_after_read_s2 & read_valid_s3}} & read_hot_s3);
-  assign find_above = first_slot(find_free & find_upper_s2);
-  assign find_hot = (|(find_free & find_upper_s2)) ? find_above : first_slot(find_free);
+  assign find_free_upper = find_free & find_upper_s2;
+  assign find_above = find_free_upper & ~above_first(find_free_upper);
+  assign find_hot = (|find_free_upper) ? find_above : (find_free & ~above_first(find_free));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
