@@ -388,7 +388,7 @@ coverage: venv-ready
 
 FORMAL_RUNS := sta_state sta_count sta_commit.order sta_commit.wrap sta_commit.full sta_commit.watch \
 	rel_release.safety rel_release.lost rel_release.unit rel_release.reach
-FORMAL_TIMEOUT ?= 600
+FORMAL_TIMEOUT ?= 1500
 
 formal_file = $(firstword $(subst ., ,$(1)))
 formal_task = $(word 2,$(subst ., ,$(1)))

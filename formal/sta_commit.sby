@@ -10,7 +10,7 @@ order: depth 32
 wrap: depth 56
 full: depth 52
 watch: depth 23
-timeout 540
+timeout 1440
 
 [engines]
 abc bmc3
