@@ -101,7 +101,6 @@ module cvy_ing_can (
   endfunction
 
   // bus selection, one whole frame at a time
-  reg ready_enable;
   reg active;
   reg [BUS_IDX_W-1:0] bus;
   reg [NUM_CAN-1:0] synced;
@@ -120,7 +119,7 @@ module cvy_ing_can (
   wire [TIME_W-1:0] in_stamp;
   integer i;
 
-  assign pick_any = ready_enable && !active && (rec_free >= ADMIT) && (can_rx_valid != {NUM_CAN{1'b0}});
+  assign pick_any = init_done && !active && (rec_free >= ADMIT) && (can_rx_valid != {NUM_CAN{1'b0}});
 
   cvy_ing_rr #(
       .N(NUM_CAN)
@@ -155,13 +154,11 @@ module cvy_ing_can (
   // the first frame of each bus after initialization is dropped whole
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ready_enable <= 1'b0;
       active <= 1'b0;
       bus <= {BUS_IDX_W{1'b0}};
       synced <= {NUM_CAN{1'b0}};
       index <= {INDEX_W{1'b0}};
     end else begin
-      ready_enable <= init_done;
       if (pick_any) begin
         active <= 1'b1;
         bus <= pick_bus;
