@@ -6,6 +6,7 @@ import random
 import re
 import shutil
 import os
+import signal
 import subprocess
 import sys
 import time
@@ -18,7 +19,8 @@ FIELDS = ["id", "unit", "file", "line", "old", "new", "test", "status", "reason"
 # what a unit or top-level run needs, and nothing of the build folders
 COPIED = ["Makefile", "tools", "scripts", "rtl", "dv"]
 
-# a row may be waived as equivalent, with its reason, at most this often
+# a row may be waived as equivalent without a proof, with its reason, at most
+# this often; a row proved equivalent is marked proved and is not counted
 MAX_WAIVED = 2
 
 # the wall-clock limit of a mutant run, from the time of its unchanged run;
@@ -310,6 +312,7 @@ def run(args):
     # a row whose line has changed is marked gone and never run again
     outcomes = {}
     runnable = []
+    provable = []
     for row in chosen:
         index, why = (None, row["reason"]) if row["status"] == "gone" else locate(row)
         if index is None:
@@ -317,8 +320,17 @@ def run(args):
             row["reason"] = why
         elif row["status"] == "equivalent":
             outcomes[row["id"]] = "equivalent"
+        elif row["status"] in ("proved", "not-proved"):
+            provable.append(row)
         else:
             runnable.append(row)
+
+    # a proved row is proved again on every run, because any change to its
+    # module can break the equivalence without touching its line
+    for row in provable:
+        proved, seconds = prove_row(row, args)
+        outcomes[row["id"]] = "proved" if proved else "not-proved"
+        print(f"{row['id']} proof {'passed' if proved else 'failed'}, {seconds:.0f} s", flush=True)
 
     # the unchanged tree must pass every test that a row names, and sets its time limit
     def baseline(test):
@@ -355,44 +367,71 @@ def run(args):
                 print(f"{row['id']} {row['file']}:{row['line']} gone: {row['reason']}")
             elif row["status"] == "equivalent":
                 print(f"{row['id']} {row['file']}:{row['line']} waived as equivalent: {row['reason']}")
+            elif row["status"] == "proved":
+                print(f"{row['id']} {row['file']}:{row['line']} proved equivalent: {row['reason']}")
             elif row["status"] != "killed":
                 print(f"{row['id']} {row['file']}:{row['line']} {row['status']}: {row['new']}")
-    write_table(rows)
+
+    # the table may have been edited during the runs: only the rows run here are written
+    done = {row["id"]: row for row in rows if row["id"] in outcomes}
+    current = read_table()
+    for index, row in enumerate(current):
+        if row["id"] in done and row["old"] == done[row["id"]]["old"] and row["file"] == done[row["id"]]["file"]:
+            current[index] = done[row["id"]]
+    write_table(current)
 
     counts = {status: sum(1 for value in outcomes.values() if value == status)
-              for status in ("killed", "survived", "build-error", "timeout", "gone", "equivalent")}
+              for status in ("killed", "proved", "survived", "build-error", "timeout", "not-proved", "gone",
+                             "equivalent")}
     print("mutants: " + ", ".join(f"{count} {status}" for status, count in counts.items() if count)
           + f" of {len(outcomes)}")
     # a gone row is reported and left for redrawing, it fails nothing
-    unkilled = counts["survived"] + counts["build-error"] + counts["timeout"]
+    unkilled = counts["survived"] + counts["build-error"] + counts["timeout"] + counts["not-proved"]
     return 1 if unkilled else 0
 
 
-# A waived row is proved with eqy: dv/mutants/<id>.eqy reads the product
-# files under {gold} and the same files of a mutated copy under {gate}.
+# A row is proved with eqy: dv/mutants/<id>.eqy reads the product files
+# under {gold} and the same files of a mutated copy under {gate}. Only an
+# exit status of 0 is a proof; a time-out or an undecided partition is not.
+def prove_row(row, args):
+    template = TABLE.parent / f"{row['id']}.eqy"
+    index, why = locate(row)
+    if index is None or not template.is_file():
+        print(f"{row['id']}: no proof, {why or f'{template} is missing'}")
+        return False, 0.0
+    folder = Path(args.work) / f"{row['id']}-eqy"
+    copy_tree(folder / "tree")
+    apply(folder / "tree", row)
+    config = folder / f"{row['id']}.eqy"
+    config.write_text(template.read_text().format(gold=Path(".").resolve(), gate=(folder / "tree").resolve()))
+    start = time.monotonic()
+    command = ["eqy", "-f", "-j", str(args.jobs), "-d", str((folder / "run").resolve()), config.name]
+    # eqy runs its solvers through make, so a proof out of time is stopped as a group
+    with open(folder / "eqy.log", "w") as log:
+        process = subprocess.Popen(command, cwd=folder, stdout=log, stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL, start_new_session=True)
+        try:
+            status = process.wait(timeout=args.proof_timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGTERM)
+            process.wait()
+            log.write(f"stopped after {args.proof_timeout} s\n")
+            status = None
+    return status == 0, time.monotonic() - start
+
+
 def prove(args):
     rows = {row["id"]: row for row in read_table()}
-    chosen = [rows[name] for name in args.ids] if args.ids else [row for row in rows.values() if row["status"] == "equivalent"]
+    if args.ids:
+        chosen = [rows[name] for name in args.ids]
+    else:
+        chosen = [row for row in rows.values() if row["status"] in ("proved", "not-proved")]
     failed = []
     for row in chosen:
-        template = TABLE.parent / f"{row['id']}.eqy"
-        index, why = locate(row)
-        if index is None or not template.is_file():
-            print(f"{row['id']}: no proof, {why or f'{template} is missing'}")
-            failed.append(row["id"])
-            continue
-        folder = Path(args.work) / f"{row['id']}-eqy"
-        copy_tree(folder / "tree")
-        apply(folder / "tree", row)
-        config = folder / f"{row['id']}.eqy"
-        config.write_text(template.read_text().format(gold=Path(".").resolve(), gate=(folder / "tree").resolve()))
-        start = time.monotonic()
-        with open(folder / "eqy.log", "w") as log:
-            status = subprocess.run(["eqy", "-f", "-j", str(args.jobs), "-d", str((folder / "run").resolve()), config.name],
-                                    cwd=folder, stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL).returncode
-        print(f"{row['id']}: {'equivalent' if status == 0 else 'not proved'}, {time.monotonic() - start:.0f} s, "
-              f"log in {folder / 'eqy.log'}", flush=True)
-        if status != 0:
+        proved, seconds = prove_row(row, args)
+        print(f"{row['id']}: {'equivalent' if proved else 'not proved'}, {seconds:.0f} s, "
+              f"log in {Path(args.work) / (row['id'] + '-eqy') / 'eqy.log'}", flush=True)
+        if not proved:
             failed.append(row["id"])
     return 1 if failed else 0
 
@@ -416,12 +455,14 @@ def main():
     running.add_argument("--jobs", type=int, default=2)
     running.add_argument("--error-pattern", required=True)
     running.add_argument("--work", default="build/mutants", help="folder for the copies of the tree")
+    running.add_argument("--proof-timeout", type=int, default=1800)
     running.set_defaults(handler=run)
 
     proving = commands.add_parser("prove")
-    proving.add_argument("ids", nargs="*", help="rows to prove, by default every row waived as equivalent")
+    proving.add_argument("ids", nargs="*", help="rows to prove, by default every row marked proved")
     proving.add_argument("--jobs", type=int, default=2)
     proving.add_argument("--work", default="build/mutants", help="folder for the copies and the proofs")
+    proving.add_argument("--proof-timeout", type=int, default=1800)
     proving.set_defaults(handler=prove)
 
     args = parser.parse_args()

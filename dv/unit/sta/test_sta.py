@@ -1685,6 +1685,18 @@ def reasons_since(bench, first):
     return [seen for _, seen, _ in bench.outcomes[first:]]
 
 
+async def wait_verified(bench, chan, count, limit=3000):
+    """Wait until the channel holds count scripted entries, each with its MAC result in."""
+    channel = bench.chans[chan]
+    for _ in range(limit):
+        await RisingEdge(bench.dut.clk)
+        entries = channel.pending
+        if (not channel.script and len(entries) == count
+                and all(entry.mac_results > 0 for entry in entries) and not bench.mac.open):
+            return
+    raise AssertionError(f"channel {chan}: {count} PDUs not verified within {limit} cycles")
+
+
 @cocotb.test()
 async def test_mac_random(dut):
     """Secured and plain PDUs on all five channels, results out of order, few lanes."""
@@ -1845,14 +1857,7 @@ async def test_mac_same_route_frame(dut):
         for position in range(20):
             bench.chans[chan].script.append(
                 secured_spec(bench, chan, index, 4, base + 1 + position, close=False))
-        for _ in range(3000):
-            await RisingEdge(dut.clk)
-            entries = bench.chans[chan].pending
-            if (not bench.chans[chan].script and len(entries) == 20
-                    and all(e.mac_results > 0 for e in entries) and not bench.mac.open):
-                break
-        else:
-            raise AssertionError("the twenty PDUs were not verified")
+        await wait_verified(bench, chan, 20)
         assert len(bench.outcomes) == first, "a PDU committed before its frame ended"
         bench.max_ev_run = 0
         bench.chans[chan].script.append(end_spec())
@@ -1876,14 +1881,7 @@ async def test_mac_frame_error(dut):
         for position in range(5):
             bench.chans[chan].script.append(
                 secured_spec(bench, chan, index, 5, base + 1 + position, close=False))
-        for _ in range(3000):
-            await RisingEdge(dut.clk)
-            entries = bench.chans[chan].pending
-            if (not bench.chans[chan].script and len(entries) == 5
-                    and all(e.mac_results > 0 for e in entries) and not bench.mac.open):
-                break
-        else:
-            raise AssertionError("the PDUs were not verified")
+        await wait_verified(bench, chan, 5)
         bench.chans[chan].script.append(end_spec(RSN_RX_ERROR))
         await settle(bench, 2)
         assert reasons_since(bench, first) == [RSN_RX_ERROR] * 5
