@@ -412,10 +412,11 @@ Pipeline
 
 The unit registers the low 18 bits of ``time_ns`` and the epoch once (the
 time stage). Every leaf key and every release key is computed from this
-register, and the time step of the cycle (the difference between the input
-and the register, limited to 0 to 7) is registered beside the keys. The
-step is formed from the four low bits and a compare of the others, and it
-is zero in the cycle of a jump.
+register. The time step is the difference between the input and the
+register, limited to 0 to 7. It is formed from the four low bits and a
+compare of the others, and it is zero in the cycle of a jump. Each egress
+registers a copy of the step beside its keys, and the step of the current
+cycle only selects the release decision.
 
 .. list-table::
    :header-rows: 1
@@ -435,7 +436,8 @@ is zero in the cycle of a jump.
        (clamped to 0 to 1,023) and a bit that marks a FIFO under the mover,
        or none for an empty FIFO or a head of an older epoch
    * - tree (3 stages)
-     - smallest key of the group's 40 leaves, with its FIFO number
+     - smallest key of the group's 40 leaves, one of four nodes per stage,
+       with its FIFO number in binary and one-hot
    * - pick
      - the tree's result or the first FIFO of the flush vector, checked
        against the FIFO registers and registered with the head's address
@@ -448,20 +450,34 @@ is zero in the cycle of a jump.
    * - push
      - the entry is written into each release FIFO
    * - release key
-     - per release FIFO and for each word of its ring, the due time minus
-       the time stage (signed, limited to -1,024 to 1,023), or -1,024 for an
-       older epoch
+     - per release FIFO, for its head and for the word behind it, the due
+       time minus the time stage (signed, limited to -1,024 to 1,023, or
+       -1,024 for an older epoch) and a near flag for a key of at most 14 ns
    * - enqueue
-     - per egress, the due head with the smallest key is popped into the
-       enqueue register. With none due, or with a full hold FIFO, the
-       oldest waiting immediate outcome goes
+     - per egress, the offer with the smallest key goes to the enqueue
+       register when it is due. With no offer near, or with a full hold
+       FIFO, the oldest waiting immediate outcome goes
 
-An immediate outcome reaches the enqueue register three cycles after it is
-offered when its egress is idle. A head is due when its key does not
-exceed the registered time step, that is when its due time has been
-reached by the time that the unit sees in that cycle. A held entry is
-therefore in the enqueue register at the edge after the first edge whose
-time has reached its due time, when its egress is idle.
+A release FIFO offers its head, or the word behind it in the cycle after
+the head was taken. The taken head is popped in that cycle, so the release
+decision reaches only the enqueue register and the register that selects
+the offer. An offer's key was formed against the time two cycles back,
+and the registered step brings it to the time of the previous cycle. The
+offer is due when the rest does not exceed the step of the current cycle.
+All keys of an egress have the same reference, so the offer with the
+smallest key is chosen from registers, and whenever any offer is due, this
+one is. The decision is formed for each of the eight step values, and the
+step from ``time_ns`` selects it. A held entry is therefore in the enqueue
+register at the first edge whose time has reached its due time, when its
+egress is idle. The ring keeps three words with keys while it is read in
+every cycle, so entries of one release FIFO that are due together leave in
+consecutive cycles.
+
+Immediate outcomes give way while an offer at their egress is near, so
+that the hold FIFO is decided from registers. The egress can then stay
+idle for up to seven cycles before a due time. An immediate outcome reaches
+the enqueue register three cycles after it is offered when no offer at its
+egress is near.
 
 Immediate outcomes wait in the hold FIFO of their egress while due held
 entries take it. The hold FIFO counts as full from 254 entries, with the

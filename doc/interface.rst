@@ -585,12 +585,16 @@ Fixed-delay release
 
 A route marked delayed releases each accepted frame at its end stamp plus
 the delay of its class (eight classes, 500 ns to 20 us, registers
-``DELAY``). A frame reaches
-its egress queue within one cycle of that time, plus one cycle for each
-other frame due at the same egress in the same cycle. Frames due together
-are released in consecutive cycles at each egress, and a busy egress never
-delays another. At a time step every held frame is released at once, and a
-frame whose stamps carry an older epoch is released on arrival.
+``DELAY``). A frame reaches its egress queue within one cycle of that time,
+plus one cycle for each other frame due at the same egress in the same
+cycle. Frames due together are released in consecutive cycles at each
+egress, and a busy egress never delays another. An egress takes one frame
+per cycle, so a frame that comes due while frames due earlier still wait
+there is later by up to the number of those frames. An immediate frame
+gives way while a held frame at its egress is due within 14 ns, so it can
+wait up to nine cycles longer. At a time step every held frame is released
+at once, and a frame whose stamps carry an older epoch is released on
+arrival.
 
 The release unit needs each decision at least 150 ns before the frame is
 due (the lead). Decisions come at most 192 cycles (320 ns) after the last

@@ -91,6 +91,7 @@ module cvy_rel_fv (
   // time base: one or two ns per cycle as at 600 MHz, and at a step a jump
   // anywhere followed by a new epoch in the next cycle
   reg [CLOCK_W-1:0] now;
+  reg [CLOCK_W-1:0] decided_at;
   reg [EPOCH_W-1:0] epoch;
   reg step_pending;
   reg step_seen;
@@ -102,6 +103,7 @@ module cvy_rel_fv (
       step_seen <= 1'b0;
     end else begin
       now <= step ? step_time : now + time_advance;
+      decided_at <= now;
       step_pending <= step;
       step_seen <= step_seen || step;
       if (step_pending) begin
@@ -194,6 +196,8 @@ module cvy_rel_fv (
   reg [PORT_W+DELAY_CLASS_W-1:0] fifo[0:1];
   reg [CLOCK_W-1:0] due[0:1];
   wire [CLOCK_W-1:0] past_due[0:1];
+  // an enqueue seen now was decided on the time of the previous cycle
+  wire [CLOCK_W-1:0] decided_due[0:1];
   reg [WAIT_W-1:0] waited[0:1];
   wire [SERIAL_W-1:0] watched[0:1];
   wire [1:0] arriving;
@@ -209,6 +213,7 @@ module cvy_rel_fv (
       assign arriving[slot] = sta_out_valid && serial == watched[slot];
       assign leaving[slot] = port_valid && port_serial == watched[slot];
       assign past_due[slot] = now - due[slot];
+      assign decided_due[slot] = decided_at - due[slot];
       assign eligible[slot] = seen[slot] && !pending_hold[slot] &&
           (!held[slot] || stepped[slot] || !past_due[slot][CLOCK_W-1]);
 
@@ -346,8 +351,8 @@ module cvy_rel_fv (
 `else
       p_once_0 : assert (!leaving[0] || (seen[0] && to_port[0] && !delivered[0]));
       p_once_1 : assert (!leaving[1] || (seen[1] && to_port[1] && !delivered[1]));
-      p_not_early_0 : assert (!(leaving[0] && held[0] && !stepped[0]) || !past_due[0][CLOCK_W-1]);
-      p_not_early_1 : assert (!(leaving[1] && held[1] && !stepped[1]) || !past_due[1][CLOCK_W-1]);
+      p_not_early_0 : assert (!(leaving[0] && held[0] && !stepped[0]) || !decided_due[0][CLOCK_W-1]);
+      p_not_early_1 : assert (!(leaving[1] && held[1] && !stepped[1]) || !decided_due[1][CLOCK_W-1]);
       p_in_order : assert (!(leaving[1] && same_fifo) || delivered[0]);
       p_due_order_0 : assert (move_after[0]);
       p_due_order_3 : assert (move_after[1]);
@@ -367,9 +372,9 @@ module cvy_rel_fv (
   a_once_1 :
   assert property (leaving[1] |-> seen[1] && to_port[1] && !delivered[1]);
   a_not_early_0 :
-  assert property (leaving[0] && held[0] && !stepped[0] |-> !past_due[0][CLOCK_W-1]);
+  assert property (leaving[0] && held[0] && !stepped[0] |-> !decided_due[0][CLOCK_W-1]);
   a_not_early_1 :
-  assert property (leaving[1] && held[1] && !stepped[1] |-> !past_due[1][CLOCK_W-1]);
+  assert property (leaving[1] && held[1] && !stepped[1] |-> !decided_due[1][CLOCK_W-1]);
   a_in_order :
   assert property (leaving[1] && same_fifo |-> delivered[0]);
   a_not_lost_0 :

@@ -29,6 +29,7 @@ module cvy_rel (
   localparam DUE_W = 18;
   localparam DUE_TAG_W = DUE_W + EPOCH_W;
   localparam STEP_W = 3;
+  localparam STEPS = 1 << STEP_W;
   localparam RKEY_W = 11;
   localparam HOLD_COUNT_W = $clog2(HOLD_DEPTH) + 1;
   localparam [HOLD_COUNT_W-1:0] HOLD_FULL = HOLD_DEPTH - 2;
@@ -56,14 +57,18 @@ module cvy_rel (
     end
   end
 
-  // Time stage. Keys are formed against now_ns, and the step is the time
-  // that has passed since, so a key not above the step is due in this cycle.
-  // The step is taken from the four low bits and a compare of the others,
-  // because a full subtraction from the port does not fit the cycle. A jump
-  // gives a step of zero for a cycle.
+  // Time stage. Keys are formed against now_ns, one cycle behind the port.
+  // The step is the time that the port has moved on since, taken from the
+  // four low bits and a compare of the others because a full subtraction
+  // from the port does not fit the cycle. A jump gives a step of zero.
   localparam HIGH_W = DUE_W - 4;
 
+  // An offer is near when it can fall due in the next cycle, with a step of
+  // up to 7 ns and a rest of up to 7 ns, that is within 14 ns.
+  localparam [DUE_W-1:0] NEAR_NS = 15;
+
   reg [DUE_W-1:0] now_ns;
+  reg [DUE_W-1:0] now_near;
   reg [HIGH_W-1:0] now_high_next;
   reg [EPOCH_W-1:0] now_epoch;
   wire [4:0] low_since;
@@ -88,10 +93,12 @@ module cvy_rel (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       now_ns <= {DUE_W{1'b0}};
+      now_near <= {DUE_W{1'b0}};
       now_high_next <= {HIGH_W{1'b0}};
       now_epoch <= {EPOCH_W{1'b0}};
     end else begin
       now_ns <= time_ns[DUE_W-1:0];
+      now_near <= time_ns[DUE_W-1:0] + NEAR_NS;
       now_high_next <= time_ns[DUE_W-1:4] + 1'b1;
       now_epoch <= epoch;
     end
@@ -233,21 +240,36 @@ module cvy_rel (
     end
   endgenerate
 
-  // per egress: the due release head with the smallest key, then waiting
-  // immediate outcomes, then a new one
+  // Per egress: the offer with the smallest key when it is due, else
+  // waiting immediate outcomes, else a new one. Offer keys are formed against
+  // the time of two cycles back, and the registered step brings them to the
+  // time of the previous cycle. Every key has the same reference, so the
+  // first offer is chosen from registers, and it is due when its rest does
+  // not exceed the step that the port shows now. A head thus leaves at the
+  // edge whose time reaches its due time.
   genvar port;
   genvar queue;
   genvar other;
+  genvar step;
 
   generate
     for (port = 0; port < NUM_PORT; port = port + 1) begin : g_port
-      wire [NUM_GROUP-1:0] head_valid;
-      wire [NUM_GROUP*RKEY_W-1:0] head_key;
-      wire [NUM_GROUP*ENQ_W-1:0] head_entry;
-      wire [NUM_GROUP-1:0] due;
-      wire [NUM_GROUP-1:0] win;
-      wire release_now;
+      wire [2*NUM_GROUP-1:0] offer_select;
+      wire [2*NUM_GROUP-1:0] offer_valid;
+      wire [2*NUM_GROUP-1:0] offer_near;
+      wire [2*NUM_GROUP*RKEY_W-1:0] offer_key;
+      wire [NUM_GROUP*ENQ_W-1:0] offer_entry;
+      wire [NUM_GROUP-1:0] valid;
+      wire [NUM_GROUP-1:0] near;
+      wire [NUM_GROUP-1:0] close;
+      wire [NUM_GROUP-1:0] first;
+      wire [NUM_GROUP-1:0] late;
+      wire [NUM_GROUP*STEP_W-1:0] rest_low;
+      wire [STEPS*NUM_GROUP-1:0] due_by;
+      wire [STEPS-1:0] due_at;
       reg [ENQ_W-1:0] release_entry;
+      wire release_turn;
+      wire release_now;
       wire hold_head_valid;
       wire [ENQ_W-1:0] hold_head;
       wire [HOLD_COUNT_W-1:0] hold_count;
@@ -260,6 +282,7 @@ module cvy_rel (
 
       // a copy of the step per egress, because the step reaches every key
       reg [STEP_W-1:0] port_step;
+      wire [STEP_W:0] reach;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -269,9 +292,16 @@ module cvy_rel (
         end
       end
 
+      // largest key that can be due in this cycle
+      assign reach = {1'b0, port_step} + {1'b0, {STEP_W{1'b1}}};
+
       for (queue = 0; queue < NUM_GROUP; queue = queue + 1) begin : g_queue
-        wire [RKEY_W-1:0] key;
-        wire [NUM_GROUP-1:0] beaten;
+        wire [1:0] select;
+        wire [1:0] close_of;
+        wire [1:0] late_of;
+        wire [2*STEP_W-1:0] rest_of;
+        wire [NUM_GROUP-1:0] ahead;
+        genvar offer;
 
         cvy_rel_queue #(
             .DEPTH(RELEASE_DEPTH),
@@ -280,56 +310,109 @@ module cvy_rel (
             .clk(clk),
             .rst_n(rst_n),
             .now_ns(now_ns),
+            .now_near(now_near),
             .now_epoch(now_epoch),
             .push(move_valid[queue] && move_dest[queue*NUM_PORT+port]),
             .push_tag(move_tag[queue*DUE_TAG_W+:DUE_TAG_W]),
             .push_entry(move_entry[queue*ENQ_W+:ENQ_W]),
-            .pop(win[queue]),
-            .head_valid(head_valid[queue]),
-            .head_key(head_key[queue*RKEY_W+:RKEY_W]),
-            .head_entry(head_entry[queue*ENQ_W+:ENQ_W]),
+            .take(first[queue] && release_now),
+            .offer_select(offer_select[2*queue+:2]),
+            .offer_valid(offer_valid[2*queue+:2]),
+            .offer_near(offer_near[2*queue+:2]),
+            .offer_key(offer_key[2*queue*RKEY_W+:2*RKEY_W]),
+            .offer_entry(offer_entry[queue*ENQ_W+:ENQ_W]),
             .crowded(crowded[queue*NUM_PORT+port])
         );
 
-        assign key = head_key[queue*RKEY_W+:RKEY_W];
-        assign due[queue] = head_valid[queue] && ($signed(
-            key
-        ) <= $signed(
-            {{(RKEY_W - STEP_W) {1'b0}}, port_step}
-        ));
+        // Each queue has two offers, of which the select names one. Every
+        // figure is formed for both and selected last.
+        assign select = offer_select[2*queue+:2];
+        assign valid[queue] = |(select & offer_valid[2*queue+:2]);
+        assign near[queue] = |(select & offer_valid[2*queue+:2] & offer_near[2*queue+:2]);
+        assign close[queue] = |(select & close_of);
+        assign late[queue] = |(select & late_of);
+        assign rest_low[queue*STEP_W+:STEP_W] =
+            ({STEP_W{select[0]}} & rest_of[0+:STEP_W]) | ({STEP_W{select[1]}} & rest_of[STEP_W+:STEP_W]);
 
-        // ties go to the lower group
+        // Close keys lie within the reach, so that only the three low bits of
+        // their rest to the previous cycle's time can be nonzero.
+        for (offer = 0; offer < 2; offer = offer + 1) begin : g_offer
+          wire [RKEY_W-1:0] key = offer_key[(2*queue+offer)*RKEY_W+:RKEY_W];
+
+          assign close_of[offer] = key[RKEY_W-1] ||
+              (key[RKEY_W-2:STEP_W+1] == {(RKEY_W - STEP_W - 2) {1'b0}} && key[STEP_W:0] <= reach);
+          assign late_of[offer] = ($signed(key) < $signed({{(RKEY_W - STEP_W) {1'b0}}, port_step}));
+          assign rest_of[offer*STEP_W+:STEP_W] = key[STEP_W-1:0] - port_step;
+        end
+
+        // the order of each pair of offers, ties to the lower group
         for (other = 0; other < NUM_GROUP; other = other + 1) begin : g_other
-          if (other < queue) begin : g_lower
-            assign beaten[other] = due[other] && ($signed(
-                head_key[other*RKEY_W+:RKEY_W]
-            ) <= $signed(
-                key
-            ));
-          end else if (other > queue) begin : g_higher
-            assign beaten[other] = due[other] && ($signed(
-                head_key[other*RKEY_W+:RKEY_W]
-            ) < $signed(
-                key
-            ));
-          end else begin : g_self
-            assign beaten[other] = 1'b0;
+          if (other == queue) begin : g_self
+            assign ahead[other] = 1'b0;
+          end else begin : g_pair
+            wire [3:0] pair_ahead;
+            wire [3:0] pair_select;
+            genvar mine;
+            genvar theirs;
+
+            for (mine = 0; mine < 2; mine = mine + 1) begin : g_mine
+              for (theirs = 0; theirs < 2; theirs = theirs + 1) begin : g_theirs
+                wire [RKEY_W-1:0] my_key = offer_key[(2*queue+mine)*RKEY_W+:RKEY_W];
+                wire [RKEY_W-1:0] their_key = offer_key[(2*other+theirs)*RKEY_W+:RKEY_W];
+
+                assign pair_select[2*mine+theirs] = select[mine] && offer_select[2*other+theirs];
+                if (other < queue) begin : g_lower
+                  assign pair_ahead[2*mine+theirs] = offer_valid[2*other+theirs] && ($signed(
+                      their_key
+                  ) <= $signed(
+                      my_key
+                  ));
+                end else begin : g_higher
+                  assign pair_ahead[2*mine+theirs] = offer_valid[2*other+theirs] && ($signed(
+                      their_key
+                  ) < $signed(
+                      my_key
+                  ));
+                end
+              end
+            end
+
+            assign ahead[other] = |(pair_select & pair_ahead);
           end
         end
 
-        assign win[queue] = due[queue] && (beaten == {NUM_GROUP{1'b0}}) && !hold_full;
-      end
+        assign first[queue] = valid[queue] && (ahead == {NUM_GROUP{1'b0}});
 
-      assign release_now = (due != {NUM_GROUP{1'b0}}) && !hold_full;
+        for (step = 0; step < STEPS - 1; step = step + 1) begin : g_due
+          localparam [STEP_W-1:0] STEP_NS = step;
+          assign due_by[step*NUM_GROUP+queue] = valid[queue] &&
+              (late[queue] || (close[queue] && rest_low[queue*STEP_W+:STEP_W] <= STEP_NS));
+        end
+
+        assign due_by[(STEPS-1)*NUM_GROUP+queue] = valid[queue] && (late[queue] || close[queue]);
+      end
 
       always @(*) begin
         release_entry = {ENQ_W{1'b0}};
         for (pick = 0; pick < NUM_GROUP; pick = pick + 1) begin
-          if (win[pick]) begin
-            release_entry = head_entry[pick*ENQ_W+:ENQ_W];
+          if (first[pick]) begin
+            release_entry = offer_entry[pick*ENQ_W+:ENQ_W];
           end
         end
       end
+
+      // The turn goes to the release fifos while an offer is near, that is
+      // while it can fall due with the largest step. An offer is due when
+      // it is late or close and its rest is within the step, and whenever
+      // one is due, so is the first. The decision is prepared for every
+      // step, and the step from the port only selects it.
+      assign release_turn = (near != {NUM_GROUP{1'b0}}) && !hold_full;
+
+      for (step = 0; step < STEPS; step = step + 1) begin : g_turn
+        assign due_at[step] = release_turn && (due_by[step*NUM_GROUP+:NUM_GROUP] != {NUM_GROUP{1'b0}});
+      end
+
+      assign release_now = due_at[step_next];
 
       cvy_rel_fifo #(
           .DEPTH(HOLD_DEPTH),
@@ -356,9 +439,12 @@ module cvy_rel (
         end
       end
 
-      assign hold_push = imm_valid && dest_s2[port] && (release_now || hold_count != {HOLD_COUNT_W{1'b0}});
-      assign hold_pop = hold_head_valid && !release_now;
-      assign direct = imm_valid && dest_s2[port] && !release_now && (hold_count == {HOLD_COUNT_W{1'b0}});
+      // Immediate outcomes give way to every offer that is near, so that the
+      // hold fifo is decided without the port. The egress can then stay idle
+      // for a few cycles before a due time.
+      assign hold_push = imm_valid && dest_s2[port] && (release_turn || hold_count != {HOLD_COUNT_W{1'b0}});
+      assign hold_pop = hold_head_valid && !release_turn;
+      assign direct = imm_valid && dest_s2[port] && !release_turn && (hold_count == {HOLD_COUNT_W{1'b0}});
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -366,7 +452,7 @@ module cvy_rel (
           enq_entry <= {ENQ_W{1'b0}};
         end else begin
           rel_enq_valid[port] <= release_now || hold_pop || direct;
-          if (release_now) begin
+          if (release_turn) begin
             enq_entry <= release_entry;
           end else if (hold_pop) begin
             enq_entry <= hold_head;

@@ -135,13 +135,28 @@ module cvy_rel_group (
   wire link_write;
   wire [ADDR_W-1:0] link_addr;
 
+  // the late store and retire only pick one of three sums of the count
+  wire [COUNT_W-1:0] arrival_base;
+  wire arrival_stored;
+  wire arrival_retired;
+
+  assign arrival_base = count[arrival_fifo];
+  assign arrival_stored = store && (store_fifo == arrival_fifo);
+  assign arrival_retired = issue_valid && issue_hot[arrival_fifo];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       arrival_count <= {COUNT_W{1'b0}};
       arrival_tail  <= {ADDR_W{1'b0}};
     end else begin
-      arrival_count <= count_next[arrival_fifo*COUNT_W+:COUNT_W];
-      if (store && store_fifo == arrival_fifo) begin
+      if (arrival_stored && !arrival_retired) begin
+        arrival_count <= arrival_base + 1'b1;
+      end else if (arrival_retired && !arrival_stored) begin
+        arrival_count <= arrival_base - 1'b1;
+      end else begin
+        arrival_count <= arrival_base;
+      end
+      if (arrival_stored) begin
         arrival_tail <= store_addr;
       end else begin
         arrival_tail <= tail_addr[arrival_fifo];
@@ -369,6 +384,7 @@ module cvy_rel_group (
   wire [LEAF_KEY_W-1:0] min_key;
   wire [NS_W-1:0] min_ns;
   wire [FIFO_W-1:0] min_fifo;
+  wire [NUM_FIFO-1:0] min_hot;
 
   cvy_rel_tree #(
       .LEAVES(NUM_FIFO),
@@ -378,33 +394,34 @@ module cvy_rel_group (
       .rst_n(rst_n),
       .leaf_key(leaf_key),
       .min_key(min_key),
-      .min_index(min_fifo)
+      .min_index(min_fifo),
+      .min_hot(min_hot)
   );
 
   // A tree result counts only while its fifo is free and its head has not
   // changed since the leaf that the tree saw; a changed head could be due
-  // later than the head of another fifo.
+  // later than the head of another fifo. The fifo's registers are selected
+  // with the one-hot index.
   wire tree_owned;
   wire tree_ok;
-  reg [NUM_FIFO-1:0] min_hot;
+  wire tree_urgent;
+  reg [ADDR_W-1:0] min_addr;
+  reg [DUE_TAG_W-1:0] min_tag;
   integer hot_index;
 
   always @(*) begin
-    min_hot = {NUM_FIFO{1'b0}};
+    min_addr = {ADDR_W{1'b0}};
+    min_tag  = {DUE_TAG_W{1'b0}};
     for (hot_index = 0; hot_index < NUM_FIFO; hot_index = hot_index + 1) begin
-      if (min_fifo == hot_index[FIFO_W-1:0]) begin
-        min_hot[hot_index] = 1'b1;
-      end
+      min_addr = min_addr | (head_addr[hot_index] & {ADDR_W{min_hot[hot_index]}});
+      min_tag  = min_tag | (head_tag[hot_index] & {DUE_TAG_W{min_hot[hot_index]}});
     end
   end
 
-  wire tree_urgent;
-
   assign min_ns = min_key[LEAF_KEY_W-1:1];
-  assign tree_owned = (issue_valid && issue_fifo == min_fifo) || (end_valid && end_fifo == min_fifo) ||
-      (pick_valid && pick_fifo == min_fifo);
-  assign tree_ok = (min_fifo < NUM_FIFO) && !min_key[0] && (min_ns < WINDOW_NS) && !tree_owned &&
-      filled[min_fifo] && settled[min_fifo];
+  assign tree_owned = ((min_hot & owned) != {NUM_FIFO{1'b0}});
+  assign tree_ok = ((min_hot & filled & settled) != {NUM_FIFO{1'b0}}) && !min_key[0] &&
+      (min_ns < WINDOW_NS) && !tree_owned;
   assign tree_urgent = tree_ok && (min_ns < URGENT_NS);
 
   // Older heads, lowest fifo number first. The candidate is chosen a cycle
@@ -464,8 +481,8 @@ module cvy_rel_group (
         if (tree_urgent || (tree_ok && !flush_ok)) begin
           pick_fifo <= min_fifo;
           pick_hot  <= min_hot;
-          pick_addr <= head_addr[min_fifo];
-          pick_tag  <= head_tag[min_fifo];
+          pick_addr <= min_addr;
+          pick_tag  <= min_tag;
         end else if (flush_ok) begin
           pick_fifo <= flush_fifo;
           pick_hot  <= flush_hot;

@@ -2,14 +2,17 @@ module cvy_rel_queue (
     clk,
     rst_n,
     now_ns,
+    now_near,
     now_epoch,
     push,
     push_tag,
     push_entry,
-    pop,
-    head_valid,
-    head_key,
-    head_entry,
+    take,
+    offer_select,
+    offer_valid,
+    offer_near,
+    offer_key,
+    offer_entry,
     crowded
 );
 
@@ -32,14 +35,17 @@ module cvy_rel_queue (
   input wire clk;
   input wire rst_n;
   input wire [DUE_W-1:0] now_ns;
+  input wire [DUE_W-1:0] now_near;
   input wire [EPOCH_W-1:0] now_epoch;
   input wire push;
   input wire [DUE_TAG_W-1:0] push_tag;
   input wire [ENQ_W-1:0] push_entry;
-  input wire pop;
-  output wire head_valid;
-  output reg [RKEY_W-1:0] head_key;
-  output wire [ENQ_W-1:0] head_entry;
+  input wire take;
+  output reg [1:0] offer_select;
+  output wire [1:0] offer_valid;
+  output wire [1:0] offer_near;
+  output wire [2*RKEY_W-1:0] offer_key;
+  output wire [ENQ_W-1:0] offer_entry;
   output reg crowded;
 
   // key of a tag against the time stage: ns to due, saturated, and the
@@ -85,12 +91,10 @@ module cvy_rel_queue (
       .wr_data({push_tag, push_entry})
   );
 
-  // Four words ahead of the array in a ring. A pop moves only the head
-  // pointer, and words enter at the tail, so the late pop reaches few
-  // registers. The ring is read ahead without counting this cycle's pop,
-  // and a word that has just arrived gets its key in the next cycle. Every
-  // word of the ring has its own key, so that the pop only chooses between
-  // two of them.
+  // Four words ahead of the array in a ring. A word taken for release is
+  // popped in the next cycle, from a register, and the word behind it is
+  // offered meanwhile. Both offers are prepared in registers, so the take
+  // reaches only the register that selects between them.
   localparam RING = 4;
   localparam RING_W = 2;
 
@@ -98,9 +102,22 @@ module cvy_rel_queue (
   reg [RING_W-1:0] head_ptr;
   reg [RING_W-1:0] tail_ptr;
   reg [RING_W:0] held;
-  reg head_ready;
+  reg taken;
+  reg [RING_W-1:0] stay_ptr;
+  reg stay_valid;
+  reg stay_near;
+  reg [RKEY_W-1:0] stay_key;
+  reg [RING_W-1:0] move_ptr;
+  reg move_valid;
+  reg move_near;
+  reg [RKEY_W-1:0] move_key;
+  wire pop;
+  wire head_valid;
   wire [RKEY_W-1:0] ring_key[0:RING-1];
   wire [RING_W-1:0] second_ptr;
+  wire [RING_W-1:0] head_next;
+  wire [RING_W-1:0] second_next;
+  wire [RING_W-1:0] offer_ptr;
   integer slot;
   genvar position;
 
@@ -110,11 +127,48 @@ module cvy_rel_queue (
     end
   endgenerate
 
+  assign pop = taken;
+  assign head_valid = (held != 3'd0);
   assign second_ptr = head_ptr + 1'b1;
-  assign fetch = (wr_ptr != rd_ptr) && ({1'b0, held} + {{RING_W{1'b0}}, inflight} < RING);
+  assign fetch = (wr_ptr != rd_ptr) &&
+      ({1'b0, held} + {{RING_W{1'b0}}, inflight} < RING + {{RING_W{1'b0}}, pop});
 
-  assign head_valid = head_ready;
-  assign head_entry = ring[head_ptr][ENQ_W-1:0];
+  // head and second word of the next cycle
+  assign head_next = pop ? second_ptr : head_ptr;
+  assign second_next = head_next + 1'b1;
+
+  // Both offers go out with a one-hot select (stay in bit 0), so that the
+  // egress can order them before the select.
+  assign offer_valid = {move_valid, stay_valid};
+  assign offer_near = {move_near, stay_near};
+  assign offer_key = {move_key, stay_key};
+  assign offer_ptr = offer_select[1] ? move_ptr : stay_ptr;
+  assign offer_entry = ring[offer_ptr][ENQ_W-1:0];
+
+  // near: due before now_near, found without the saturation of key_of
+  function near_of;
+    input [DUE_TAG_W-1:0] tag;
+    input [DUE_W-1:0] now;
+    input [DUE_W-1:0] near_time;
+    input [EPOCH_W-1:0] epoch_now;
+    reg [DUE_W-1:0] diff;
+    reg [DUE_W-1:0] beyond;
+    begin
+      diff = tag[DUE_W-1:0] - now;
+      beyond = tag[DUE_W-1:0] - near_time;
+      near_of = (tag[DUE_W+:EPOCH_W] != epoch_now) || diff[DUE_W-1] || beyond[DUE_W-1];
+    end
+  endfunction
+
+  wire [RING-1:0] ring_near;
+
+  generate
+    for (position = 0; position < RING; position = position + 1) begin : g_near
+      assign ring_near[position] = near_of(
+          ring[position][WIDTH-1:ENQ_W], now_ns, now_near, now_epoch
+      );
+    end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -123,11 +177,19 @@ module cvy_rel_queue (
       count <= {COUNT_W{1'b0}};
       inflight <= 1'b0;
       crowded <= 1'b0;
+      taken <= 1'b0;
+      offer_select <= 2'b01;
       head_ptr <= {RING_W{1'b0}};
       tail_ptr <= {RING_W{1'b0}};
       held <= {(RING_W + 1) {1'b0}};
-      head_ready <= 1'b0;
-      head_key <= RKEY_FAR;
+      stay_ptr <= {RING_W{1'b0}};
+      stay_valid <= 1'b0;
+      stay_near <= 1'b0;
+      stay_key <= RKEY_FAR;
+      move_ptr <= {RING_W{1'b0}};
+      move_valid <= 1'b0;
+      move_near <= 1'b0;
+      move_key <= RKEY_FAR;
       for (slot = 0; slot < RING; slot = slot + 1) begin
         ring[slot] <= {WIDTH{1'b0}};
       end
@@ -141,21 +203,25 @@ module cvy_rel_queue (
       count <= count + {{ADDR_W{1'b0}}, push} - {{ADDR_W{1'b0}}, pop};
       crowded <= (count >= LIMIT);
       inflight <= fetch;
+      taken <= take;
+      offer_select <= {take, !take};
 
       if (inflight) begin
         ring[tail_ptr] <= rd_data;
         tail_ptr <= tail_ptr + 1'b1;
       end
       held <= held - {{RING_W{1'b0}}, pop} + {{RING_W{1'b0}}, inflight};
+      head_ptr <= head_next;
 
-      if (pop) begin
-        head_ptr   <= second_ptr;
-        head_ready <= (held >= 3'd2);
-        head_key   <= ring_key[second_ptr];
-      end else begin
-        head_ready <= (held != 3'd0);
-        head_key   <= ring_key[head_ptr];
-      end
+      // a word that has just arrived gets its key a cycle later
+      stay_ptr <= head_next;
+      stay_valid <= pop ? (held >= 3'd2) : (held != 3'd0);
+      stay_near <= ring_near[head_next];
+      stay_key <= ring_key[head_next];
+      move_ptr <= second_next;
+      move_valid <= pop ? (held >= 3'd3) : (held >= 3'd2);
+      move_near <= ring_near[second_next];
+      move_key <= ring_key[second_next];
     end
   end
 

@@ -7,6 +7,9 @@ module cvy_rel_queue_chk (
     push_tag,
     pop,
     head_valid,
+    take,
+    offer_select,
+    offer_valid,
     count
 );
 
@@ -26,6 +29,9 @@ module cvy_rel_queue_chk (
   input wire [DUE_TAG_W-1:0] push_tag;
   input wire pop;
   input wire head_valid;
+  input wire take;
+  input wire [1:0] offer_select;
+  input wire [1:0] offer_valid;
   input wire [COUNT_W-1:0] count;
 
   default clocking cb @(posedge clk);
@@ -38,6 +44,16 @@ module cvy_rel_queue_chk (
   a_pop_head :
   assert property (pop |-> head_valid)
   else $error("release fifo popped without a head");
+
+  a_take_offer :
+  assert property (take |-> (offer_select & offer_valid) != 2'b00)
+  else $error("release fifo taken without an offer");
+
+  a_take_popped :
+  assert property (take |=> pop);
+
+  a_select_one_hot :
+  assert property (offer_select == 2'b01 || offer_select == 2'b10);
 
   // release order: within the current epoch, an entry pushed behind one
   // that is not yet due is due no earlier than it
@@ -101,5 +117,8 @@ bind cvy_rel_queue cvy_rel_queue_chk #(
     .push_tag(push_tag),
     .pop(pop),
     .head_valid(head_valid),
+    .take(take),
+    .offer_select(offer_select),
+    .offer_valid(offer_valid),
     .count(count)
 );

@@ -290,8 +290,9 @@ class Bench:
         def in_flush(edge):
             return any(step <= edge <= flush_end for step in steps)
 
-        # allowed lateness: one cycle, plus one for every frame due at the
-        # same egress and edge and ahead of it in a work-conserving queue
+        # allowed lateness: registered at the due edge, so that the egress
+        # sees it one cycle later, plus one for every other frame due at the
+        # same egress and edge or ahead of it in a work-conserving queue
         worst_raw = 0
         worst_rule = -1
         worst_flush = -1
@@ -304,7 +305,7 @@ class Bench:
                 same[edge] += 1
             for edge, at, ident in items:
                 ready = max(edge, ready + 1)
-                allowed = max(edge + same[edge], ready + 1)
+                allowed = max(edge + same[edge] - 1, ready)
                 released += 1
                 if in_flush(edge) and not strict_flush:
                     worst_flush = max(worst_flush, at - allowed)
