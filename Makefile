@@ -58,6 +58,8 @@ help:
 	@echo "make unit UNIT=<unit>            unit testbench on the simulator"
 	@echo "make unit-verilator UNIT=<unit>  unit testbench on Verilator"
 	@echo "make top                         top-level tests"
+	@echo "make top-verilator               top-level tests on Verilator"
+	@echo "make coverage                    line and branch coverage on Verilator"
 	@echo "make test                        every unit and top-level test"
 	@echo "make lint                        Verilator and slang on every file list"
 	@echo "make elab                        synthesis front end on the whole design"
@@ -133,14 +135,27 @@ run-model-tests: venv-ready
 	  $(VENV_PYTHON) -m pytest -p no:cacheprovider -q dv/model --junitxml=$(run)/results.xml)
 
 VERILATOR_ERROR_PATTERN := ^(\[[0-9]+\] )?%(Error|Fatal)
-VERILATOR_SIM_FLAGS := --vpi --public-flat-rw --prefix Vtop -o Vtop --timescale 1ns/1ps \
-	--assert --timing --coverage-line --x-assign unique --x-initial unique \
+VERILATOR_FLAGS := --vpi --prefix Vtop -o Vtop --timescale 1ns/1ps \
+	--assert --coverage-line --x-assign unique --x-initial unique \
 	-Wno-fatal -Wno-lint -Wno-style
+# unit testbenches reach into the design
+VERILATOR_SIM_FLAGS := $(VERILATOR_FLAGS) --public-flat-rw --timing
+# The top-level tests touch only the signals made public in dv/top/tb_top.vlt.
+# Every other net stays private, so Verilator can optimize the whole design.
+# The model is compiled at -O1, each file on its own, and its construction at
+# -O0. At -O2 the compiler spent over half an hour on a single file of the
+# large clocked functions, which -O1 compiles in under a minute.
+VERILATOR_TOP_FLAGS := $(VERILATOR_FLAGS) dv/top/tb_top.vlt --output-groups 0 \
+	-MAKEFLAGS 'OPT_FAST=-O1 OPT_SLOW=-O0'
 # start values of every variable: 0 zeros, 1 ones, 2 drawn from the seed
 VERILATOR_RESET_VALUES ?= 2
 # Verilator stops at its first $error unless given a limit, which would fail
 # every later test of the run with the one that set it off.
 VERILATOR_ERROR_LIMIT ?= 1000
+# Under a parent make, Verilator leaves out -j and counts on the parent's job
+# server, which hands no job to a recipe that is not a make call, so every
+# build compiled one file at a time. The build gets its own jobs instead.
+verilator_build = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL verilator --cc --exe --build
 verilator_run_flags = +verilator+seed+$(SEED) +verilator+rand+reset+$(VERILATOR_RESET_VALUES) \
 	+verilator+error+limit+$(VERILATOR_ERROR_LIMIT) +verilator+coverage+file+$(1)/coverage.dat
 
@@ -152,7 +167,7 @@ run-unit-verilator-%: venv-ready
 	@$(call require,dv/unit/$*/test_$*.py rtl/include $(call unit_inputs,$*),$(run)/sim.log)
 	@$(call file_list,$(call unit_inputs,$*),$(run))
 	@echo "unit $*: $(call unit_top,$*) on Verilator, seed $(SEED)"
-	@verilator --cc --exe --build -j $(JOBS) -Mdir $(run)/obj --top-module $(call unit_top,$*) \
+	@$(verilator_build) -j $(JOBS) -Mdir $(run)/obj --top-module $(call unit_top,$*) \
 	  $(VERILATOR_SIM_FLAGS) \
 	  -LDFLAGS "-Wl,-rpath,$(COCOTB_LIB_DIR) -L$(COCOTB_LIB_DIR) -lcocotbvpi_verilator" \
 	  -f $(run)/files.f $(COCOTB_SHARE)/lib/verilator/verilator.cpp > $(run)/build.log 2>&1 \
@@ -328,14 +343,13 @@ synth:
 
 COVERAGE_MIN ?= 90
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
-# Each Verilator build runs its own make outside the job server and splits
-# its C++ into as many files as it has jobs. The unit builds run side by side
-# with few jobs each, and the top, the longest build, starts first with all.
+# Each Verilator build runs its own make outside the job server. The unit
+# builds run side by side with few jobs each, and the top, the longest build,
+# starts first with all.
 COVERAGE_BUILD_JOBS ?= 2
 TOP_BUILD_JOBS ?= $(JOBS)
-# The model code is compiled unoptimized: -Os took the top build from 3 to
-# 25 minutes, and the tests, paced by cocotb, ran no faster for it.
-COVERAGE_VERILATOR_FLAGS := -MAKEFLAGS OPT_FAST=-O0
+# unit models in as many grouped files as build jobs
+COVERAGE_VERILATOR_FLAGS := -MAKEFLAGS OPT_FAST=-O1
 coverage_settings = VERILATOR_SIM_FLAGS='$(VERILATOR_SIM_FLAGS) $(COVERAGE_VERILATOR_FLAGS)'
 
 COVERAGE_UNITS = $(foreach unit,$(TEST_UNITS),$(if $(filter pytest,$(call unit_kind,$(unit))),,$(unit)))
@@ -347,21 +361,25 @@ top_verilator = $(BUILD)/top-verilator
 .PHONY: build-top-verilator
 build-top-verilator: venv-ready
 	@rm -rf $(top_verilator)/obj && mkdir -p $(top_verilator)
-	@$(call require,rtl/include $(top_sources),$(top_verilator)/build.log)
+	@$(call require,rtl/include $(top_sources) dv/top/tb_top.vlt,$(top_verilator)/build.log)
 	@$(call file_list,$(top_sources),$(top_verilator))
 	@echo "top: $(top_top) build on Verilator"
-	@verilator --cc --exe --build -j $(TOP_BUILD_JOBS) -Mdir $(top_verilator)/obj --top-module $(top_top) \
-	  $(VERILATOR_SIM_FLAGS) \
+	@start=$$(date +%s); \
+	$(verilator_build) -j $(TOP_BUILD_JOBS) -Mdir $(top_verilator)/obj --top-module $(top_top) \
+	  $(VERILATOR_TOP_FLAGS) \
 	  -LDFLAGS "-Wl,-rpath,$(COCOTB_LIB_DIR) -L$(COCOTB_LIB_DIR) -lcocotbvpi_verilator" \
 	  -f $(top_verilator)/files.f $(COCOTB_SHARE)/lib/verilator/verilator.cpp > $(top_verilator)/build.log 2>&1 \
-	  || { tail -n 40 $(top_verilator)/build.log; exit 1; }
+	  || { tail -n 40 $(top_verilator)/build.log; exit 1; }; \
+	echo "top: $(top_top) built in $$(( $$(date +%s) - start )) s"
 
 run-top-verilator-%: run = $(top_verilator)/$*
 run-top-verilator-%: build-top-verilator
 	@rm -rf $(run) && mkdir -p $(run)
 	@echo "top $*: $(top_top) on Verilator, seed $(SEED)"
-	@$(call run_logged,$(run),env $(call cocotb_env,$(top_top),$*,$(run),dv/top) \
-	  $(top_verilator)/obj/Vtop $(call verilator_run_flags,$(run)))
+	@start=$$(date +%s); \
+	$(call run_logged,$(run),env $(call cocotb_env,$(top_top),$*,$(run),dv/top) \
+	  $(top_verilator)/obj/Vtop $(call verilator_run_flags,$(run))); \
+	echo "top $*: $$(( $$(date +%s) - start )) s" | tee $(run)/time.txt
 
 .PHONY: top-verilator
 top-verilator:

@@ -44,13 +44,16 @@ def relative(path):
 
 
 # one point per source location, hit if any instance in any run hit it
-def read_points(path):
+def read_points(path, problems):
     points = {}
-    for text in path.read_text(errors="replace").splitlines():
+    for number, text in enumerate(path.read_text(errors="replace").splitlines(), 1):
         if not text.startswith("C '"):
             continue
         key, _, count = text[3:].rpartition("' ")
         fields = dict(FIELD.findall(key))
+        if not count.isdigit() or not all(fields.get(name) for name in "flt"):
+            problems.append(f"{path}:{number}: unparsed coverage line")
+            continue
         if fields.get("t") not in KINDS:
             continue
         fields["f"] = relative(fields["f"])
@@ -181,7 +184,7 @@ def main():
                                 capture_output=True, text=True)
         if result.returncode != 0 or not merged.is_file():
             problems.append(f"verilator_coverage --write failed: {result.stderr.strip()}")
-    points = read_points(merged) if merged.is_file() else {}
+    points = read_points(merged, problems) if merged.is_file() else {}
     if not points:
         problems.append("no coverage points in the shipped RTL")
 
