@@ -157,10 +157,11 @@ faults, one a row:
      - the run that should catch it, ``unit:<name>`` or ``top:<module>``,
        optionally narrowed to one cocotb test as ``unit:<name>:<test>``
    * - ``status``
-     - ``new``, ``killed``, ``survived``, ``build-error``, ``timeout``,
-       ``gone`` or ``equivalent``
+     - ``new``, ``killed``, ``proved``, ``survived``, ``build-error``,
+       ``timeout``, ``not-proved``, ``gone`` or ``equivalent``
    * - ``reason``
-     - why a row is ``gone`` or waived as ``equivalent``, otherwise empty
+     - why a row is ``gone``, ``proved`` or waived as ``equivalent``,
+       otherwise empty
 
 ``scripts/mutants.py draw --units "sta rel" --count N --seed S`` adds rows.
 It takes the lines of the unit lists that an operator applies to, skips
@@ -203,24 +204,84 @@ left the unit in a bad state, so the test of a row is confirmed by a run of
 the row with that test alone. A survivor gets a stronger test in its unit's
 testbench.
 
-A fault that no test can expose, such as a reset value that is overwritten
-before any output can show it, is waived as ``equivalent`` once eqy has
-proved it, and at most two rows of the table may be waived, each with its
-reason. The proof of row ``<id>`` is configured in
-``dv/mutants/<id>.eqy``, which reads the product files under ``{gold}`` and
-those of a mutated copy under ``{gate}``. The registers that carry the fault
-are left unmatched, so that each proof spans the reset relation that hides
-it. ``make mutant-proofs`` runs every proof, and the shared RAM wrappers are
-read as black boxes.
+A fault that no output can show, such as a reset value that is overwritten
+before its valid bit is set, is marked ``proved`` once eqy has proved the
+mutated copy equivalent to the product, with the reason in the table. The
+proof of row ``<id>`` is configured in ``dv/mutants/<id>.eqy``, which reads
+the product files under ``{gold}`` and those of a mutated copy under
+``{gate}``. The registers that carry the fault, and the valid bits that
+guard them, are left unmatched, so that each partition spans the relation
+that hides the fault. The scope of a proof is the smallest module of the
+design whose ports do not show the fault (``cvy_egr_eth`` for M045). Where
+only the top would do, the module of the fault and the reader of its port
+are instantiated in a module of their own in ``dv/mutants``
+(``cvy_sta_cmt_log`` holds the commit stage and the drop log). Unchanged
+submodules and the RAM wrappers are read as black boxes, unless the fault
+reaches a RAM's write data. A proof passes only when every partition is
+proved. An unknown partition or a run stopped by its time limit (1,800 s)
+leaves the row unproved.
 
-``make ci`` runs ``make mutants`` after the tests, for the buffer and
-egress units (``MUTANT_UNITS``). The ingress and lookup units are left out
-until their rows are redrawn. Three ingress rows no longer match their
-lines, and one row of each unit (M002 and M011) changes no output but has
-no proof. Rows of other units run with
-``make mutants MUTANT_UNITS=<units>``. With the tests of every row run
-alone, the step took four and a half minutes with ``JOBS=3`` on eight cores
-shared with other work.
+Induction over a few cycles proves a register that is reloaded in every
+cycle. A register that holds its reset value until a later load needs the
+reset state as the start of the proof. Its scripts give the registers their
+reset values as start values, by one simulated reset cycle (``sim -w``) or,
+where black boxes rule out simulation, by ``setattr`` on the registers of
+the fault. A property-directed engine (``abc pdr``) then proves the
+partitions that induction leaves open.
+
+``make mutants`` proves every ``proved`` row of its units again, because a
+change elsewhere in the module can break the equivalence without touching
+the line, and fails if a proof does not pass. ``make mutant-proofs`` runs
+the proofs of all ``proved`` rows. A row that no test kills and no proof
+covers can be waived as ``equivalent`` with its reason, and at most two
+rows of the table may be waived.
+
+``make ci`` runs ``make mutants`` after the tests for the units in
+``MUTANT_UNITS``, those whose rows are all killed, proved, waived or gone.
+A unit with a surviving row is left out until the row is killed or proved,
+and its rows run with ``make mutants MUTANT_UNITS=<unit>``. The step took
+the following times per unit with ``JOBS=2``, on eight cores shared with
+other work:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - rows run
+     - proofs
+     - time
+   * - ingress
+     - 3 killed
+     - M034, 18 s
+     - 83 s
+   * - buffer
+     - 3 killed
+     - M037, 9 s
+     - 41 s
+   * - lookup
+     - 3 killed, M011 waived
+     -
+     - 44 s
+   * - order and state
+     - 3 killed
+     - M039, 161 s
+     - 206 s
+   * - MAC
+     - 3 killed
+     -
+     - 38 s
+   * - egress
+     - 3 killed
+     - M045, 458 s
+     - 522 s
+   * - registers
+     - 3 killed
+     -
+     - 18 s
+
+Run together, the buffer, lookup, order and state, MAC, egress and
+register units took 580 s, 449 s of it in the proofs. The release unit is
+left out while M043 survives.
 
 Protocol models
 ---------------
@@ -245,6 +306,25 @@ their coverage files with ``verilator_coverage --write`` and reports the
 result per unit and in total. The runs are the same testbenches as those of
 ``make test``, judged by the rules of the section above with Verilator's
 ``%Error`` and ``%Fatal`` lines as simulator errors.
+
+.. list-table::
+   :header-rows: 1
+
+   * - tests
+     - team simulator
+     - Verilator
+   * - model tests (``dv/model``)
+     - ``make test``, under pytest
+     - none
+   * - unit testbenches with a cocotb toplevel
+     - ``make unit``, ``make test``
+     - ``make unit-verilator``, ``make coverage``
+   * - unit folders that run under pytest (``ram``, ``regs``)
+     - ``make test``
+     - none
+   * - top-level tests
+     - ``make top``, ``make test``
+     - ``make top-verilator``, ``make coverage``
 
 .. list-table::
    :header-rows: 1
@@ -356,23 +436,124 @@ named after the line number (``:else``, for the missing ``else`` of an
 follows it from the build, and is listed in the same file by the line of the
 pragma, with its reason.
 
+Verilator builds
+~~~~~~~~~~~~~~~~
+
+The top-level tests share one build of ``tb_top``. Only the signals that the
+testbench drives or samples are public, and ``dv/top/tb_top.vlt`` lists
+them: the ports and time base of ``tb_top``, the commit, outcome and enqueue
+signals of ``cvy_top`` that the release tests watch, and the clock of the
+MAC unit, whose scope tells the scenarios that the unit is built in. A test
+that reads another internal signal must add it there, or its handle is not
+found. With every signal public (``--public-flat-rw``), all logic behind a
+net was evaluated again after each write from the testbench, which took half
+of the run time of ``test_regs``. The model is compiled at ``-O1`` one file at a time
+(``--output-groups 0``), and its construction code at ``-O0``. At ``-O2``
+the compiler spent more than half an hour on one file of the clocked logic,
+which ``-O1`` compiles in 43 s. The build has no ``--timing``, because
+neither ``tb_top`` nor a checker waits on a delay.
+
+The unit testbenches read and drive internal signals, so the unit builds
+keep ``--public-flat-rw`` and ``--timing``. In ``make coverage`` they are
+compiled at ``-O1``, grouped into as many files as they have build jobs
+(``COVERAGE_BUILD_JOBS``, 2). Unoptimized, the egress testbench ran past
+the wall-clock limit of 1,800 s.
+
+Every build runs its own make with its own jobs. Under a parent make,
+Verilator leaves out ``-j`` and relies on the parent's job server, which
+gives no job to a recipe that is not a make call, so the compiles of a build
+ran one at a time. The Makefile therefore removes ``MAKEFLAGS`` from the
+Verilator command. The top build starts first with ``JOBS`` compile jobs,
+and the unit runs fill the other slots.
+
 Run time
 ~~~~~~~~
 
-A full run takes about a quarter of an hour on eight cores, of which the
-top build takes four minutes and the longest top-level tests seven. Each
-Verilator build runs its own make outside the job server and splits its C++
-code into as many files as it has jobs, so the top build starts first with
-``JOBS`` compile jobs while the unit builds get ``COVERAGE_BUILD_JOBS`` (2)
-each and run side by side. The model code is compiled without optimization
-(``OPT_FAST=-O0``). With ``-Os`` the top build took eight times as long, and
-the tests, which are paced by cocotb, ran no faster.
+The figures below are wall-clock times on eight cores shared with other
+work, at a load average of 13 to 30. The top build and the two tests were
+measured after each change to the top build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - top build
+     - build
+     - ``test_regs``
+     - ``test_routing``
+   * - every signal public, ``-O0``, compiles one at a time
+     - 2,672 s
+     - 101 s
+     - 329 s
+   * - signals of ``tb_top.vlt`` public, ``-O0``
+     - 365 s
+     - 133 s
+     - 198 s
+   * - the same at ``-O2``
+     - stopped after 45 min
+     -
+     -
+   * - the same at ``-O1``, as shipped
+     - 454 s
+     - 73 s (25 s of CPU)
+     - 121 s (48 s of CPU)
+
+With the shipped settings, the 20 top-level tests took from 34 s
+(``test_regs``, ``test_route_move``) to 423 s (``test_first_access``), and
+2,246 s together. ``make top-verilator`` with ``JOBS=4``, build included,
+took 17 min 49 s. In a profile of ``test_routing`` the model now takes about
+half of the time and the Python testbench the other half. The egress unit
+testbench took 12 min 28 s at ``-O1``, build included.
 
 The top-level tests run on Verilator in ``make coverage`` and
-``make top-verilator`` only, never in ``make test``. On eight cores shared
-with other work, the top build took three minutes and the tests from 1.5 to
-more than 30 minutes each, where the simulator runs each in under two
-minutes. With them, ``make ci`` could not keep to its aim of ten minutes.
+``make top-verilator`` only, never in ``make test``, because they do not
+fit its aim of ten minutes.
+
+Figures
+~~~~~~~
+
+Measured on seed 1 with ``make coverage``, every unit testbench and every
+top-level test, two exclusions applied:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - line
+     - branch
+   * - buf
+     - 100.0 % (50/50)
+     - 100.0 % (122/122)
+   * - csr
+     - 100.0 % (250/250)
+     - 99.2 % (252/254)
+   * - egr
+     - 100.0 % (180/180)
+     - 99.2 % (365/368)
+   * - ing
+     - 100.0 % (124/124)
+     - 98.8 % (332/336)
+   * - lib
+     - 100.0 % (12/12)
+     - 100.0 % (42/42)
+   * - lkp
+     - 100.0 % (61/61)
+     - 100.0 % (80/80)
+   * - mac
+     - 100.0 % (82/82)
+     - 100.0 % (110/110)
+   * - rel
+     - 98.4 % (61/62)
+     - 100.0 % (116/116)
+   * - sta
+     - 99.3 % (142/143)
+     - 100.0 % (238/238)
+   * - total
+     - 99.8 % (962/964)
+     - 99.5 % (1,657/1,666)
+
+The runs passed except ``test_release_load``, a known failure that fails on
+Verilator as on the simulator (161 passed, 1 failed). The whole target took
+22 min 37 s with ``JOBS=4``, of which the top build took 540 s.
 
 Formal
 ------
