@@ -142,6 +142,8 @@ module cvy_csr_bank (
       localparam WORD = slot % NUM_WORD;
       localparam [0:0] BANK = (slot >= NUM_WORD) ? 1'b1 : 1'b0;
       wire take;
+      wire [INC_W-1:0] word_count;
+      wire [FRAME_LEN_W-1:0] word_bytes;
       wire [INC_W-1:0] add_count;
       wire [FRAME_LEN_W-1:0] add_bytes;
       wire [PEND_W-1:0] sum_count;
@@ -149,18 +151,23 @@ module cvy_csr_bank (
       wire added;
 
       assign take = scan_take && scan_onehot[slot];
-      assign add_count = (count_bank == BANK) ? inc_count[WORD*INC_W+:INC_W] : {INC_W{1'b0}};
+      assign word_count = inc_count[WORD*INC_W+:INC_W];
 
       if (WORD < NUM_BYTE_WORD) begin : g_bytes
-        assign add_bytes = (count_bank == BANK) ? inc_bytes[WORD*FRAME_LEN_W+:FRAME_LEN_W] :
-            {FRAME_LEN_W{1'b0}};
+        assign word_bytes = inc_bytes[WORD*FRAME_LEN_W+:FRAME_LEN_W];
       end else begin : g_no_bytes
-        assign add_bytes = {FRAME_LEN_W{1'b0}};
+        assign word_bytes = {FRAME_LEN_W{1'b0}};
       end
 
-      // the take only selects between sums formed beforehand
-      assign sum_count = pend_count[slot] + {{(PEND_W - INC_W) {1'b0}}, add_count};
-      assign sum_bytes = pend_bytes[slot] + {{(PEND_BYTES_W - FRAME_LEN_W) {1'b0}}, add_bytes};
+      assign add_count = (count_bank == BANK) ? word_count : {INC_W{1'b0}};
+      assign add_bytes = (count_bank == BANK) ? word_bytes : {FRAME_LEN_W{1'b0}};
+
+      // The take and the bank only select between sums formed beforehand,
+      // because the bank comes late from the snapshot swap.
+      assign sum_count = (count_bank == BANK) ?
+          pend_count[slot] + {{(PEND_W - INC_W) {1'b0}}, word_count} : pend_count[slot];
+      assign sum_bytes = (count_bank == BANK) ?
+          pend_bytes[slot] + {{(PEND_BYTES_W - FRAME_LEN_W) {1'b0}}, word_bytes} : pend_bytes[slot];
       assign added = (add_count != {INC_W{1'b0}}) || (add_bytes != {FRAME_LEN_W{1'b0}});
 
       always @(posedge clk or negedge rst_n) begin
