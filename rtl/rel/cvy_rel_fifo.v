@@ -24,6 +24,11 @@ module cvy_rel_fifo (
   output wire [WIDTH-1:0] head_data;
   output reg [COUNT_W-1:0] count;
 
+  // The neighbours of the count are kept in registers, so that the late push
+  // and pop only select among them and no adder follows the select.
+  reg [COUNT_W-1:0] count_up;
+  reg [COUNT_W-1:0] count_down;
+
   reg [COUNT_W-1:0] wr_ptr;
   reg [COUNT_W-1:0] rd_ptr;
   reg [WIDTH-1:0] slot0;
@@ -61,6 +66,8 @@ module cvy_rel_fifo (
       wr_ptr <= {COUNT_W{1'b0}};
       rd_ptr <= {COUNT_W{1'b0}};
       count <= {COUNT_W{1'b0}};
+      count_up <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
+      count_down <= {COUNT_W{1'b1}};
       inflight <= 1'b0;
       slots <= 2'd0;
       slot0 <= {WIDTH{1'b0}};
@@ -73,9 +80,13 @@ module cvy_rel_fifo (
         rd_ptr <= rd_ptr + 1'b1;
       end
       if (push && !pop) begin
-        count <= count + 1'b1;
+        count <= count_up;
+        count_up <= count_up + 1'b1;
+        count_down <= count;
       end else if (pop && !push) begin
-        count <= count - 1'b1;
+        count <= count_down;
+        count_up <= count;
+        count_down <= count_down - 1'b1;
       end
       inflight <= fetch;
       slots <= slots_after_pop + {1'b0, inflight};

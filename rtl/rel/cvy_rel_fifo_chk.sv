@@ -4,7 +4,9 @@ module cvy_rel_fifo_chk (
     push,
     pop,
     head_valid,
-    count
+    count,
+    count_up,
+    count_down
 );
 
   parameter DEPTH = 256;
@@ -17,6 +19,8 @@ module cvy_rel_fifo_chk (
   input wire pop;
   input wire head_valid;
   input wire [COUNT_W-1:0] count;
+  input wire [COUNT_W-1:0] count_up;
+  input wire [COUNT_W-1:0] count_down;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -32,6 +36,10 @@ module cvy_rel_fifo_chk (
   a_head_counted :
   assert property (head_valid |-> count != 0);
 
+  a_count_neighbours :
+  assert property (count_up == count + 1'b1 && count_down == count - 1'b1)
+  else $error("count neighbours out of step");
+
 endmodule
 
 bind cvy_rel_fifo cvy_rel_fifo_chk #(
@@ -42,5 +50,7 @@ bind cvy_rel_fifo cvy_rel_fifo_chk #(
     .push(push),
     .pop(pop),
     .head_valid(head_valid),
-    .count(count)
+    .count(count),
+    .count_up(count_up),
+    .count_down(count_down)
 );
