@@ -6,7 +6,7 @@ SHELL := bash
 RTL_UNITS := ing buf lkp sta mac rel egr csr
 ALL_UNITS := $(RTL_UNITS)
 # units whose mutation rows run in ci: those with every row killed, proved or waived
-MUTANT_UNITS ?= ing buf lkp sta mac egr csr
+MUTANT_UNITS ?= $(RTL_UNITS)
 
 # units that must have a testbench of their own, besides every folder of
 # dv/unit; the egress unit is tested whole by the egr_eth testbench
