@@ -6,7 +6,7 @@ from cvy_model import (NUM_ETH, REG_TPL_CTRL, REG_TPL_DMAC_HI, REG_TPL_DMAC_LO, 
                        REG_TUN_FLUSH, TBL_OP_WRITE, TBL_TGT_DEFAULT, TBL_TGT_EXACT, TBL_TGT_TERN,
                        port_reg, tbl_cmd)
 from cvy_secure import FRESH_MASK, SecProfile, secure_data
-from cvy_tables import (KEY_TYPE_CAN, NUM_DEFAULT, NUM_SEC_PROF, PORT_ETH0, CuckooPlacer,
+from cvy_tables import (KEY_TYPE_CAN, NUM_CAN, NUM_DEFAULT, NUM_SEC_PROF, PORT_ETH0, CuckooPlacer,
                         candidate_slots, exact_index_fields, hash0, hash1, key_type)
 
 
@@ -133,6 +133,24 @@ async def random_routes(routes, rng, keys, exact_count, tern_count, default_shar
         if number < crowded:
             await routes.crowd(key)
         await routes.exact(key, traffic.action(key_kind(key)))
+
+
+async def routes_to_every_port(env, traffic, exact_count, tern_count):
+    """Tunnel templates on every Ethernet port, random routes over the keys
+    of every source, and one CAN route to every egress, so that every
+    transmit port sends a frame."""
+    rng = env.rng
+    templates = [random_template(rng) for _ in range(NUM_ETH)]
+    await configure_tunnels(env, templates, pack_mask=rng.getrandbits(4), flush_ns=1000)
+    keys = []
+    for port in range(NUM_ETH):
+        keys += traffic.eth_keys(port)
+    for bus in range(NUM_CAN):
+        keys += traffic.can_keys(bus)
+    routes = Routes(env, traffic)
+    await random_routes(routes, rng, keys, exact_count=exact_count, tern_count=tern_count, default_share=1.0)
+    await routes.default(0, traffic.action("pdu", dest=(1 << 20) - 1))
+    return routes
 
 
 # secured routes

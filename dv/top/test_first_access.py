@@ -29,7 +29,7 @@ from cvy_model import (IRQ_CMD_DONE, IRQ_KEY_DONE, REG_FREE_CELLS, REG_ID, REG_I
                        REG_TUN_FLUSH, RSN_INVALID_KEY, ST_OP_INIT, ST_OP_READ, STATUS_CMD_BUSY,
                        STATUS_CMD_VALID, STATUS_INIT_DONE, STATUS_KEY_BUSY, STATUS_ST_BUSY, TBL_OP_READ,
                        TBL_OP_WRITE, TBL_TGT_DEFAULT, key_value_reg, st_cmd, tbl_cmd)
-from cvy_routes import Routes, configure_tunnels, random_routes, random_template
+from cvy_routes import routes_to_every_port
 from cvy_tables import NUM_CAN, PORT_ETH0, Action
 from cvy_traffic import Traffic
 
@@ -559,16 +559,7 @@ class Bench:
         rng = self.rng
         traffic = self.traffic
         await env.write(REG_IRQ_STATUS, 0x1F)
-        templates = [random_template(rng) for _ in range(NUM_ETH)]
-        await configure_tunnels(env, templates, pack_mask=rng.getrandbits(4), flush_ns=1000)
-        keys = []
-        for port in range(NUM_ETH):
-            keys += traffic.eth_keys(port)
-        for bus in range(NUM_CAN):
-            keys += traffic.can_keys(bus)
-        routes = Routes(env, traffic)
-        await random_routes(routes, rng, keys, exact_count=6, tern_count=2, default_share=1.0)
-        await routes.default(0, traffic.action("pdu", dest=(1 << 20) - 1))
+        routes = await routes_to_every_port(env, traffic, exact_count=6, tern_count=2)
         secured = None
         if secured_key is not None:
             await env.set_sec_profile(1, 4, 1, 8, 16)

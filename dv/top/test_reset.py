@@ -3,26 +3,10 @@ from cocotb.triggers import ClockCycles
 
 from cvy_env import NUM_ETH, CvyEnv
 from cvy_model import REG_FREE_CELLS, REG_TUN_CFG, REG_TUN_CTRL
-from cvy_routes import Routes, configure_tunnels, random_routes, random_template
+from cvy_routes import routes_to_every_port
 from cvy_tables import NUM_CAN, PORT_ETH0
 from cvy_scenarios import random_ready, seeded
 from cvy_traffic import Traffic
-
-
-async def setup(env, traffic):
-    rng = env.rng
-    templates = [random_template(rng) for _ in range(NUM_ETH)]
-    await configure_tunnels(env, templates, pack_mask=rng.getrandbits(4), flush_ns=1000)
-    keys = []
-    for port in range(NUM_ETH):
-        keys += traffic.eth_keys(port)
-    for bus in range(NUM_CAN):
-        keys += traffic.can_keys(bus)
-    routes = Routes(env, traffic)
-    await random_routes(routes, rng, keys, exact_count=20, tern_count=4, default_share=1.0)
-    # one CAN route reaches every egress, so that every port sends a frame
-    await routes.default(0, traffic.action("pdu", dest=(1 << 20) - 1))
-    return routes
 
 
 def load(env, traffic, frames):
@@ -44,7 +28,7 @@ async def test_reset_in_traffic(dut):
     await env.start()
     errors = []
     for round_number in range(2):
-        await setup(env, traffic)
+        await routes_to_every_port(env, traffic, exact_count=20, tern_count=4)
         for port in range(NUM_ETH):
             env.set_eth_ready(port, random_ready(seeded(rng), 0.3))
         for bus in range(NUM_CAN):
@@ -67,7 +51,7 @@ async def test_reset_in_traffic(dut):
             await env.expect_read(address, what="reset value after a reset in traffic")
         await env.expect_read(REG_FREE_CELLS, 4096, "FREE_CELLS after a reset in traffic")
         await env.sacrifice()
-        await setup(env, traffic)
+        await routes_to_every_port(env, traffic, exact_count=20, tern_count=4)
         load(env, traffic, 4)
         env.send_can(0, traffic.can_frame())
         await env.drain()
