@@ -147,7 +147,7 @@ class TwoPort(Port):
         read = self.rng.random() < 0.7
         write = self.rng.random() < 0.6
         rd_address = self.address()
-        wr_address = rd_address if self.rng.random() < 0.2 else self.address()
+        wr_address = self.write_address(rd_address)
         data = self.rng.getrandbits(self.width)
         self.sig("rd_en").value = int(read)
         self.sig("rd_addr").value = rd_address
@@ -159,6 +159,9 @@ class TwoPort(Port):
             self.expect_read(rd_address)
         if write:
             self.mem[wr_address] = data
+
+    def write_address(self, rd_address):
+        return rd_address if self.rng.random() < 0.2 else self.address()
 
     def sample(self):
         return self.check(self.sig("rd_data"))
@@ -177,28 +180,14 @@ class PackedPort(TwoPort):
         lanes = [word + lane for lane in range(self.lanes) if word + lane < self.depth]
         return self.rng.choice(lanes)
 
-    def drive(self):
-        read = self.rng.random() < 0.7
-        write = self.rng.random() < 0.6
-        rd_address = self.address()
+    def write_address(self, rd_address):
         draw = self.rng.random()
         if draw < 0.2:
-            wr_address = rd_address
-        elif draw < 0.5:
+            return rd_address
+        if draw < 0.5:
             # a write beside the read must keep the entry being read
-            wr_address = self.neighbour(rd_address)
-        else:
-            wr_address = self.address()
-        data = self.rng.getrandbits(self.width)
-        self.sig("rd_en").value = int(read)
-        self.sig("rd_addr").value = rd_address
-        self.sig("wr_en").value = int(write)
-        self.sig("wr_addr").value = wr_address
-        self.sig("wr_data").value = data
-        if read:
-            self.expect_read(rd_address)
-        if write:
-            self.mem[wr_address] = data
+            return self.neighbour(rd_address)
+        return self.address()
 
 
 def macros_built():
