@@ -147,11 +147,13 @@ report.
 Latest figures
 --------------
 
-Taken with ``make synth`` on 8 threads at high effort. The MAC unit is not
-yet part of the top. Figures move between runs, because synthesis trades
-spare time for area until a path only just meets: an earlier run of almost
-the same design gave a worst slack of -134.5 ps, with the register unit
-meeting the clock.
+Taken with ``make synth`` on 6 threads, on the RTL of this release. Figures
+move between runs, because synthesis trades spare time for area until a
+path only just meets, and because nets of high fan-out are timed before
+any repair. The run before, on the same RTL of every unit but the register
+unit and the release hold FIFO, met the clock in the order and state unit
+(+102.8 ps) and missed it in the egress (-85.8 ps) and the register unit
+(-133.4 ps, since fixed).
 
 .. list-table:: Design
    :header-rows: 1
@@ -159,94 +161,104 @@ meeting the clock.
    * - figure
      - value
    * - cells
-     - 822,191
+     - 1,577,474
    * - registers
-     - 205,568
+     - 378,216
    * - cell and macro area
-     - 430,473 um\ :sup:`2`
+     - 537,255 um\ :sup:`2`
    * - macros
-     - 787: 678 ``fakeregfile_128x64``, 65 ``fakeregfile_32x46``,
-       8 ``fakeregfile_64x64``, 20 ``fakeram7_2048x39``,
-       16 ``fakeram7_256x256``
+     - 760: 452 ``fakeregfile_128x64``, 89 ``fakeregfile_32x46``,
+       180 ``fakeregfile_64x64``, 22 ``fakeram7_2048x39``,
+       16 ``fakeram7_256x256``, 1 ``fakeram7_128x64``
    * - run time
-     - 589 s
+     - 1,141 s
    * - worst setup slack
-     - -348.4 ps
+     - -431.9 ps
    * - total negative slack
-     - -675084.3 ps
+     - -78233.3 ps
 
 .. list-table:: Setup slack per unit
    :header-rows: 1
 
    * - unit
      - cells
+     - registers
      - endpoints
      - failing
      - worst slack (ps)
      - total negative slack (ps)
    * - ``u_ing``
-     - 67,763
-     - 21,678
-     - 17
-     - -140.6
-     - -1317.5
-   * - ``u_buf``
-     - 11,245
-     - 16,146
+     - 94,444
+     - 24,990
+     - 28,516
      - 0
-     - 141.2
+     - 64.2
+     - 0.0
+   * - ``u_buf``
+     - 11,370
+     - 2,460
+     - 15,458
+     - 0
+     - 183.9
      - 0.0
    * - ``u_lkp``
-     - 71,459
+     - 71,718
+     - 17,945
      - 18,857
      - 0
-     - 189.7
+     - 246.5
      - 0.0
    * - ``u_sta``
-     - 140,831
-     - 45,499
-     - 10
-     - -86.1
-     - -360.5
-   * - ``u_rel``
-     - 97,322
-     - 39,080
-     - 6725
-     - -219.6
-     - -495357.5
-   * - ``u_egr``
-     - 416,920
-     - 102,290
-     - 158
-     - -82.2
-     - -4800.1
-   * - ``u_csr``
-     - 16,592
-     - 4,535
-     - 990
-     - -348.4
-     - -173242.3
-   * - output and input ports
-     - 
-     - 2,018
+     - 364,675
+     - 95,250
+     - 108,638
+     - 435
+     - -431.9
+     - -78232.4
+   * - ``u_mac``
+     - 113,761
+     - 18,605
+     - 20,230
      - 0
-     - 586.3
+     - 119.4
      - 0.0
-   * - ``u_sync_reset``
-     - 
-     - 1
+   * - ``u_rel``
+     - 216,384
+     - 44,843
+     - 65,366
      - 0
-     - 1524.7
+     - 46.0
+     - 0.0
+   * - ``u_egr``
+     - 652,289
+     - 160,619
+     - 161,878
+     - 0
+     - 43.6
+     - 0.0
+   * - ``u_csr``
+     - 52,435
+     - 13,481
+     - 13,877
+     - 0
+     - 7.1
+     - 0.0
+   * - output and input ports
+     -
+     -
+     - 2,019
+     - 0
+     - 641.3
      - 0.0
 
 The cell counts of the units do not add up to the total, because the reset
-synchronizer and the port buffers of the top are counted only there.
+synchronizer, the buffer read mux and the port buffers of the top are
+counted only there.
 
 Failing paths
 -------------
 
-Names are relative to the unit, and ``[*]`` stands for any index. A path
-from a port starts 500.1 ps into the cycle because of the input delay.
+Names are relative to the unit, and ``[*]`` stands for any index.
 
 .. list-table::
    :header-rows: 1
@@ -255,133 +267,21 @@ from a port starts 500.1 ps into the cycle because of the input delay.
      - levels
      - endpoints
      - path
-   * - -140.6
-     - 31
-     - 4
-     - ``u_ing/g_eth[*].u_eth.u_parse.beat_index_s2[*] -> u_ing/g_eth[*].u_eth.u_parse.csum_sum_s3[*]``
-   * - -122.9
-     - 28
-     - 4
-     - ``u_ing/g_eth[*].u_eth.u_parse.l3_s2[*] -> u_ing/g_eth[*].u_eth.u_parse.csum_sum_s3[*]``
-   * - -111.5
-     - 30
-     - 6
-     - ``u_ing/g_eth[*].u_eth.u_parse.ip_l4[*] -> u_ing/g_eth[*].u_eth.u_parse.csum_sum_s3[*]``
-   * - -63.3
-     - 26
-     - 3
-     - ``u_ing/g_eth[*].u_eth.u_tun.t_hdr_last[*] -> u_ing/g_eth[*].u_eth.u_tun.tun_fail_s5``
-   * - -86.1
-     - 32
-     - 9
-     - ``u_sta/u_cmt.u_rate.tau_s4[*] -> u_sta/u_state.limit_s5[*]``
-   * - -35.2
-     - 34
-     - 1
-     - ``u_sta/u_cmt.u_rate.tau_s4[*] -> u_sta/u_state.rate_s5``
-   * - -219.6
-     - 27
-     - 1439
-     - ``time_ns[*] -> u_rel/u_cal.leaf_key[*]``
-   * - -193.3
-     - 23
-     - 2377
-     - ``u_rel/u_cal.u_link_ram.g_macro.row_read_q[*] -> u_rel/u_cal.head_due[*][*]``
-   * - -193.3
-     - 23
-     - 262
-     - ``u_rel/u_cal.u_link_ram.g_macro.row_read_q[*] -> u_rel/u_cal.head_epoch[*][*]``
-   * - -193.2
-     - 23
-     - 50
-     - ``time_ns[*] -> u_rel/g_port[*].u_hold.rd_ptr[*]``
-   * - -191.9
-     - 24
-     - 1519
-     - ``u_rel/u_cal.u_link_ram.g_macro.row_read_q[*] -> u_rel/u_cal.head_addr[*][*]``
-   * - -171.1
-     - 23
-     - 80
-     - ``u_rel/u_cal.u_link_ram.g_macro.row_read_q[*] -> u_rel/u_cal.head_pending[*]``
-   * - -130.1
-     - 19
-     - 71
-     - ``time_ns[*] -> u_rel/g_port[*].enq_entry[*]``
-   * - -123.6
-     - 24
-     - 9
-     - ``u_rel/u_cal.u_link_ram.g_macro.row_read_q[*] -> u_rel/u_cal.u_free.wr_ptr[*]``
-   * - -115.4
-     - 25
-     - 15
-     - ``time_ns[*] -> u_rel/g_port[*].u_release.count[*]``
-   * - -99.3
-     - 20
-     - 216
-     - ``time_ns[*] -> u_rel/g_port[*].u_hold.slot1[*]``
-   * - -82.2
-     - 24
-     - 3
-     - ``u_egr/u_dec_merge.head_valid[*] -> u_egr/u_dec_merge.spare_behind[*]``
-   * - -64.0
-     - 24
-     - 20
-     - ``u_egr/u_dec_merge.head_valid[*] -> u_egr/u_dec_merge.head_handle[*]``
-   * - -62.7
-     - 24
-     - 60
-     - ``u_egr/u_dec_merge.head_valid[*] -> u_egr/u_dec_merge.spare_handle[*]``
-   * - -54.0
-     - 24
-     - 1
-     - ``u_egr/u_dec_merge.head_valid[*] -> u_egr/u_dec_merge.spare_valid[*]``
-   * - -39.2
-     - 11
-     - 74
-     - ``eth0_tx_tready -> u_egr/g_eth[*].u_eth.u_beat_fifo.u_ram.g_array.rd_data_q[*]``
-   * - -348.4
-     - 17
-     - 367
-     - ``apb_paddr[*] -> u_csr/u_cfg.cfg_rate_cost[*]``
-   * - -214.9
-     - 17
-     - 454
-     - ``apb_paddr[*] -> u_csr/u_cfg.cfg_rate_burst[*]``
-   * - -16.2
-     - 17
-     - 12
-     - ``apb_paddr[*] -> u_csr/u_cfg.cfg_tpl_ip_dst[*]``
-   * - -16.2
-     - 17
-     - 12
-     - ``apb_paddr[*] -> u_csr/u_cfg.cfg_tpl_ip_src[*]``
-   * - -16.2
-     - 17
+   * - -431.9
      - 13
-     - ``apb_paddr[*] -> u_csr/u_cfg.delay_q[*]``
-   * - -16.2
-     - 17
-     - 3
-     - ``apb_paddr[*] -> u_csr/u_cfg.tun_flush_q[*]``
-   * - -15.7
-     - 17
-     - 24
-     - ``apb_paddr[*] -> u_csr/u_cfg.cfg_tpl_dmac[*]``
-   * - -15.7
-     - 17
-     - 24
-     - ``apb_paddr[*] -> u_csr/u_cfg.cfg_tpl_smac[*]``
-   * - -15.7
-     - 13
-     - 4
-     - ``apb_paddr[*] -> u_csr/u_cfg.cfg_tpl_tos[*]``
-   * - -15.7
-     - 17
+     - 112
+     - ``u_sta/u_cmt.entry_s1[*] -> u_sta/g_roq[*].u_roq.u_pdu_ram.g_array.rd_data_q[*]``
+   * - -177.6
      - 12
-     - ``apb_paddr[*] -> u_csr/u_cfg.cfg_tpl_udp_src[*]``
+     - 300
+     - ``u_sta/u_cmt.entry_s1[*] -> u_sta/g_roq[*].u_roq.u_start_ram.g_array.rd_data_q[*]``
+   * - -21.7
+     - 9
+     - 23
+     - ``u_sta/g_roq[*].u_roq.head[*] -> u_sta/g_roq[*].u_pred.eligible_vec[*]``
 
-The ``u_ing`` paths in this table predate the changes to the record queue
-of the ingress, and the design has not been synthesized again since.
+The entry register of the commit stage addresses the read mux of every
+reorder queue. A copy of it per queue is the intended fix.
 
 Unit runs
 ---------

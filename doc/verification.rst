@@ -574,7 +574,8 @@ watched entry properties are held by the harness only.
 ``build/formal/<task>/`` with its log in ``build/formal/<task>.log``, and
 closes with one line per task. The target fails unless every task ends in
 a pass. A failed assertion, an induction that does not close, a time-out
-(540 s in the task, ``FORMAL_TIMEOUT`` of 600 s around it) and a missing
+(1,440 s in a commit task and 540 s in a release task, with a
+``FORMAL_TIMEOUT`` of 1,500 s around each) and a missing
 status each count as a failure. A failing task names the assertion in its
 log, and leaves the counterexample in ``engine_0/trace.vcd`` of its folder
 where the engine can write one.
