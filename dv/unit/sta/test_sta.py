@@ -1118,16 +1118,7 @@ async def test_commit_burst(dut):
 
     for rounds in range(2):
         per_chan = 32
-        target = [ch.allocated + per_chan for ch in bench.chans]
-        bench.set_traffic(range(4), key=1.0, pdu=1.0, end=0.0, hold_end=True)
-        for chan in range(4):
-            bench.chans[chan].traffic.key_limit = target[chan]
-        for _ in range(400):
-            await RisingEdge(dut.clk)
-            filled = all(bench.chans[chan].allocated >= target[chan] for chan in range(4))
-            if filled and not bench.responses and all(not ch.to_lookup for ch in bench.chans):
-                break
-        await ClockCycles(dut.clk, 5)
+        await fill_channels(bench, per_chan, limit=400)
         bench.max_ev_run = 0
         bench.max_slot_run = 0
         if rounds == 1:
@@ -1530,16 +1521,7 @@ async def test_rate_back_to_back(dut):
     for rounds, profile in enumerate(settings):
         bench.set_profile(7, profile)
         per_chan = 32
-        target = [ch.allocated + per_chan for ch in bench.chans]
-        bench.set_traffic(range(4), key=1.0, pdu=1.0, end=0.0, hold_end=True)
-        for chan in range(4):
-            bench.chans[chan].traffic.key_limit = target[chan]
-        for _ in range(400):
-            await RisingEdge(dut.clk)
-            filled = all(bench.chans[chan].allocated >= target[chan] for chan in range(4))
-            if filled and not bench.responses and all(not ch.to_lookup for ch in bench.chans):
-                break
-        await ClockCycles(dut.clk, 5)
+        await fill_channels(bench, per_chan, limit=400)
         bench.max_ev_run = 0
         bench.max_slot_run = 0
         first = len(bench.outcomes)
@@ -1683,6 +1665,21 @@ async def stored_fresh(bench, index):
 
 def reasons_since(bench, first):
     return [seen for _, seen, _ in bench.outcomes[first:]]
+
+
+async def fill_channels(bench, per_chan, limit):
+    """Key and PDU traffic on four channels until each has taken per_chan
+    more entries and every lookup is answered, or limit cycles pass."""
+    target = [ch.allocated + per_chan for ch in bench.chans]
+    bench.set_traffic(range(4), key=1.0, pdu=1.0, end=0.0, hold_end=True)
+    for chan in range(4):
+        bench.chans[chan].traffic.key_limit = target[chan]
+    for _ in range(limit):
+        await RisingEdge(bench.dut.clk)
+        filled = all(bench.chans[chan].allocated >= target[chan] for chan in range(4))
+        if filled and not bench.responses and all(not ch.to_lookup for ch in bench.chans):
+            break
+    await ClockCycles(bench.dut.clk, 5)
 
 
 async def wait_verified(bench, chan, count, limit=3000):
@@ -2004,16 +2001,7 @@ async def test_snapshot_commit_burst(dut):
     per_chan = 48
     swaps = []
     for rounds in range(3):
-        target = [ch.allocated + per_chan for ch in bench.chans]
-        bench.set_traffic(range(4), key=1.0, pdu=1.0, end=0.0, hold_end=True)
-        for chan in range(4):
-            bench.chans[chan].traffic.key_limit = target[chan]
-        for _ in range(500):
-            await RisingEdge(dut.clk)
-            filled = all(bench.chans[chan].allocated >= target[chan] for chan in range(4))
-            if filled and not bench.responses and all(not ch.to_lookup for ch in bench.chans):
-                break
-        await ClockCycles(dut.clk, 5)
+        await fill_channels(bench, per_chan, limit=500)
         bench.max_ev_run = 0
         first = bench.counts.swaps
         bench.snap_rate = 0.3
