@@ -103,11 +103,9 @@ module cvy_rel_queue (
   reg [RING_W-1:0] tail_ptr;
   reg [RING_W:0] held;
   reg taken;
-  reg [RING_W-1:0] stay_ptr;
   reg stay_valid;
   reg stay_near;
   reg [RKEY_W-1:0] stay_key;
-  reg [RING_W-1:0] move_ptr;
   reg move_valid;
   reg move_near;
   reg [RKEY_W-1:0] move_key;
@@ -142,7 +140,7 @@ module cvy_rel_queue (
   assign offer_valid = {move_valid, stay_valid};
   assign offer_near = {move_near, stay_near};
   assign offer_key = {move_key, stay_key};
-  assign offer_ptr = offer_select[1] ? move_ptr : stay_ptr;
+  assign offer_ptr = offer_select[1] ? second_ptr : head_ptr;
   assign offer_entry = ring[offer_ptr][ENQ_W-1:0];
 
   // near: due before now_near, found without the saturation of key_of
@@ -182,11 +180,9 @@ module cvy_rel_queue (
       head_ptr <= {RING_W{1'b0}};
       tail_ptr <= {RING_W{1'b0}};
       held <= {(RING_W + 1) {1'b0}};
-      stay_ptr <= {RING_W{1'b0}};
       stay_valid <= 1'b0;
       stay_near <= 1'b0;
       stay_key <= RKEY_FAR;
-      move_ptr <= {RING_W{1'b0}};
       move_valid <= 1'b0;
       move_near <= 1'b0;
       move_key <= RKEY_FAR;
@@ -214,11 +210,9 @@ module cvy_rel_queue (
       head_ptr <= head_next;
 
       // a word that has just arrived gets its key a cycle later
-      stay_ptr <= head_next;
       stay_valid <= pop ? (held >= 3'd2) : (held != 3'd0);
       stay_near <= ring_near[head_next];
       stay_key <= ring_key[head_next];
-      move_ptr <= second_next;
       move_valid <= pop ? (held >= 3'd3) : (held >= 3'd2);
       move_near <= ring_near[second_next];
       move_key <= ring_key[second_next];
