@@ -21,22 +21,7 @@ module cvy_sta_cnt_fv (
   input wire op_read;
   input wire [PICK_W-1:0] op_pick;
 
-  // one reset pulse at the start
-  reg  started = 1'b0;
-  wire rst_n = started;
-
-  always @(posedge clk) begin
-    started <= 1'b1;
-  end
-
-  // The counter indices every operation is drawn from. Left without an
-  // initial value and held, each is an arbitrary constant.
-  reg [TRACKED*STATE_IDX_W-1:0] track;
-  wire [STATE_IDX_W-1:0] op_index = track[op_pick*STATE_IDX_W+:STATE_IDX_W];
-
-  always @(posedge clk) begin
-    track <= track;
-  end
+  `include "cvy_sta_track_fv.vh"
 
   wire init_done;
   wire swap;
@@ -60,17 +45,7 @@ module cvy_sta_cnt_fv (
   );
 
 `ifdef FORMAL
-  integer first;
-  integer second;
-
   always @(*) begin
-    for (first = 0; first < TRACKED; first = first + 1) begin
-      assume (track[first*STATE_IDX_W+:STATE_IDX_W] < NUM_STATE);
-      for (second = first + 1; second < TRACKED; second = second + 1) begin
-        assume (track[first*STATE_IDX_W+:STATE_IDX_W] != track[second*STATE_IDX_W+:STATE_IDX_W]);
-      end
-    end
-    assume (op_pick < TRACKED);
     assume (!(op_update || op_read) || init_done);
     // a counter read takes the slot of a commit
     assume (!(op_update && op_read));
