@@ -135,20 +135,32 @@ async def random_routes(routes, rng, keys, exact_count, tern_count, default_shar
         await routes.exact(key, traffic.action(key_kind(key)))
 
 
-async def routes_to_every_port(env, traffic, exact_count, tern_count):
-    """Tunnel templates on every Ethernet port, random routes over the keys
-    of every source, and one CAN route to every egress, so that every
-    transmit port sends a frame."""
-    rng = env.rng
-    templates = [random_template(rng) for _ in range(NUM_ETH)]
-    await configure_tunnels(env, templates, pack_mask=rng.getrandbits(4), flush_ns=1000)
+def source_keys(traffic):
     keys = []
     for port in range(NUM_ETH):
         keys += traffic.eth_keys(port)
     for bus in range(NUM_CAN):
         keys += traffic.can_keys(bus)
+    return keys
+
+
+async def random_setup(env, traffic, flush_ns, **route_args):
+    """Random tunnel templates on every Ethernet port and random routes over
+    the keys of every source."""
+    rng = env.rng
+    templates = [random_template(rng) for _ in range(NUM_ETH)]
+    await configure_tunnels(env, templates, pack_mask=rng.getrandbits(4), flush_ns=flush_ns)
+    keys = source_keys(traffic)
     routes = Routes(env, traffic)
-    await random_routes(routes, rng, keys, exact_count=exact_count, tern_count=tern_count, default_share=1.0)
+    await random_routes(routes, rng, keys, **route_args)
+    return routes
+
+
+async def routes_to_every_port(env, traffic, exact_count, tern_count):
+    """Random setup with a default action for every source and one CAN
+    route to every egress, so that every transmit port sends a frame."""
+    routes = await random_setup(env, traffic, flush_ns=1000, exact_count=exact_count, tern_count=tern_count,
+                                default_share=1.0)
     await routes.default(0, traffic.action("pdu", dest=(1 << 20) - 1))
     return routes
 

@@ -2,8 +2,7 @@ import cocotb
 
 from cvy_env import NUM_ETH, CvyEnv
 from cvy_model import REG_TUN_CTRL, TUN_CTRL_ETYPE_EN
-from cvy_routes import Routes, configure_tunnels, random_routes, random_template
-from cvy_tables import NUM_CAN
+from cvy_routes import Routes, configure_tunnels, random_setup, random_template
 from cvy_scenarios import routed_traffic
 from cvy_traffic import Traffic
 
@@ -15,15 +14,7 @@ async def test_random_routing(dut):
     traffic = Traffic(rng)
     await env.start()
 
-    templates = [random_template(rng) for _ in range(NUM_ETH)]
-    await configure_tunnels(env, templates, pack_mask=rng.getrandbits(4), flush_ns=1500)
-    keys = []
-    for port in range(NUM_ETH):
-        keys += traffic.eth_keys(port)
-    for bus in range(NUM_CAN):
-        keys += traffic.can_keys(bus)
-    routes = Routes(env, traffic)
-    await random_routes(routes, rng, keys, exact_count=60, tern_count=12, crowded=4)
+    await random_setup(env, traffic, flush_ns=1500, exact_count=60, tern_count=12, crowded=4)
 
     await routed_traffic(env, traffic, eth_frames=40, can_frames=10, eth_gap=(3, 12), can_gap=(100, 600))
     await env.drain()
