@@ -578,6 +578,22 @@ def finish(env):
     assert not env.errors, f"{len(env.errors)} mismatches, first: {env.errors[0]}"
 
 
+async def write_queued(env):
+    """Every queued cell write in order, each held until the buffer takes it."""
+    while env.writes:
+        await FallingEdge(env.dut.clk)
+        (cell, data, link), _ = env.writes[0]
+        env.put("ing_cell_wr_valid", 1)
+        env.put("ing_cell_wr_cell", cell)
+        env.put("ing_cell_wr_data", data)
+        env.put("ing_cell_wr_next", link)
+        if env.get("ing_cell_wr_ready"):
+            env.writes.popleft()
+            env.model.write(cell, data, link)
+    await FallingEdge(env.dut.clk)
+    env.put("ing_cell_wr_valid", 0)
+
+
 async def drain_free_list(env):
     """Pop every cell back to back: one a cycle, each exactly once."""
     seen = set()
@@ -625,18 +641,7 @@ async def test_init_and_full_cycle(dut):
             env.writes.append(((cell, env.rng.getrandbits(CELL_BITS), link), None))
 
     # write every cell, then abort all chains
-    while env.writes:
-        await FallingEdge(dut.clk)
-        (cell, data, link), _ = env.writes[0]
-        env.put("ing_cell_wr_valid", 1)
-        env.put("ing_cell_wr_cell", cell)
-        env.put("ing_cell_wr_data", data)
-        env.put("ing_cell_wr_next", link)
-        if env.get("ing_cell_wr_ready"):
-            env.writes.popleft()
-            env.model.write(cell, data, link)
-    await FallingEdge(dut.clk)
-    env.put("ing_cell_wr_valid", 0)
+    await write_queued(env)
 
     pending = deque(chains)
     cycles = 0
@@ -991,18 +996,7 @@ async def test_abort_backpressure(dut):
     env.put("ing_free_pop", 0)
     for frame in frames:
         env.queue_writes(frame)
-    while env.writes:
-        await FallingEdge(dut.clk)
-        (cell, data, link), frame = env.writes[0]
-        env.put("ing_cell_wr_valid", 1)
-        env.put("ing_cell_wr_cell", cell)
-        env.put("ing_cell_wr_data", data)
-        env.put("ing_cell_wr_next", link)
-        if env.get("ing_cell_wr_ready"):
-            env.writes.popleft()
-            env.model.write(cell, data, link)
-    await FallingEdge(dut.clk)
-    env.put("ing_cell_wr_valid", 0)
+    await write_queued(env)
     committed = frames[:64]
     aborted = frames[64:]
     for frame in committed:

@@ -129,49 +129,54 @@ def strobe_merge(old, data, strobe):
     return (data & mask) | (old & ~mask)
 
 
-class TableStandIn:
-    """Lookup side of the table command port: a dictionary of entries."""
+class CommandStandIn:
+    """One command port: a command is taken while ready, finishes after a
+    random delay, and ready stays low until then."""
 
-    def __init__(self, dut):
+    def __init__(self, dut, ready, done, valid, fields):
         self.dut = dut
-        self.entries = {}
         self.commands = []
         self.delay = (1, 6)
         self.ready_low = 0.0
-        dut.lkp_tbl_ready.value = 0
-        dut.lkp_tbl_done.value = 0
-        dut.lkp_tbl_rd_valid.value = 0
-        dut.lkp_tbl_rd_key.value = 0
-        dut.lkp_tbl_rd_mask.value = 0
-        dut.lkp_tbl_rd_action.value = 0
+        self.ready = getattr(dut, ready)
+        self.done = getattr(dut, done)
+        self.valid = getattr(dut, valid)
+        self.fields = [getattr(dut, name) for name in fields]
+        self.ready.value = 0
+        self.done.value = 0
 
     async def run(self):
-        dut = self.dut
         busy = 0
         pending = None
         while True:
-            await RisingEdge(dut.clk)
-            dut.lkp_tbl_done.value = 0
-            if int(dut.lkp_tbl_ready.value) and int(dut.csr_tbl_valid.value):
-                pending = (
-                    int(dut.csr_tbl_op.value),
-                    int(dut.csr_tbl_target.value),
-                    int(dut.csr_tbl_index.value),
-                    int(dut.csr_tbl_key.value),
-                    int(dut.csr_tbl_mask.value),
-                    int(dut.csr_tbl_action.value),
-                )
+            await RisingEdge(self.dut.clk)
+            self.done.value = 0
+            if int(self.ready.value) and int(self.valid.value):
+                pending = tuple(int(field.value) for field in self.fields)
                 self.commands.append(pending)
                 busy = random.randint(*self.delay)
             elif pending is not None:
                 busy -= 1
                 if busy == 0:
-                    self._finish(pending)
+                    self.done.value = 1
+                    self.finish(pending)
                     pending = None
-            ready = pending is None and random.random() >= self.ready_low
-            dut.lkp_tbl_ready.value = int(ready)
+            self.ready.value = int(pending is None and random.random() >= self.ready_low)
 
-    def _finish(self, cmd):
+
+class TableStandIn(CommandStandIn):
+    """Lookup side of the table command port: a dictionary of entries."""
+
+    def __init__(self, dut):
+        fields = ("csr_tbl_op", "csr_tbl_target", "csr_tbl_index", "csr_tbl_key", "csr_tbl_mask", "csr_tbl_action")
+        super().__init__(dut, "lkp_tbl_ready", "lkp_tbl_done", "csr_tbl_valid", fields)
+        self.entries = {}
+        dut.lkp_tbl_rd_valid.value = 0
+        dut.lkp_tbl_rd_key.value = 0
+        dut.lkp_tbl_rd_mask.value = 0
+        dut.lkp_tbl_rd_action.value = 0
+
+    def finish(self, cmd):
         dut = self.dut
         op, target, index, key, mask, action = cmd
         if op == 1:
@@ -179,57 +184,34 @@ class TableStandIn:
         elif op == 3:
             self.entries[(target, index)] = (0, 0, 0, 0)
         valid, key, mask, action = self.entries.get((target, index), (0, 0, 0, 0))
-        dut.lkp_tbl_done.value = 1
         dut.lkp_tbl_rd_valid.value = valid if op == 2 else random.getrandbits(1)
         dut.lkp_tbl_rd_key.value = key if op == 2 else random.getrandbits(41)
         dut.lkp_tbl_rd_mask.value = mask if op == 2 else random.getrandbits(41)
         dut.lkp_tbl_rd_action.value = action if op == 2 else random.getrandbits(121)
 
 
-class StateStandIn:
+class StateStandIn(CommandStandIn):
     """Route state side of the state command port."""
 
     def __init__(self, dut):
-        self.dut = dut
+        fields = ("csr_st_op", "csr_st_index", "csr_st_fresh", "csr_st_rate_time")
+        super().__init__(dut, "sta_st_ready", "sta_st_done", "csr_st_valid", fields)
+        self.ready_low = 0.3
         self.state = {}
-        self.commands = []
-        self.delay = (1, 6)
-        dut.sta_st_ready.value = 0
-        dut.sta_st_done.value = 0
         dut.sta_st_rd_fresh.value = 0
         dut.sta_st_rd_rate_time.value = 0
         dut.sta_st_rd_gen.value = 0
 
-    async def run(self):
+    def finish(self, cmd):
         dut = self.dut
-        busy = 0
-        pending = None
-        while True:
-            await RisingEdge(dut.clk)
-            dut.sta_st_done.value = 0
-            if int(dut.sta_st_ready.value) and int(dut.csr_st_valid.value):
-                pending = (
-                    int(dut.csr_st_op.value),
-                    int(dut.csr_st_index.value),
-                    int(dut.csr_st_fresh.value),
-                    int(dut.csr_st_rate_time.value),
-                )
-                self.commands.append(pending)
-                busy = random.randint(*self.delay)
-            elif pending is not None:
-                busy -= 1
-                if busy == 0:
-                    op, index, fresh, rate_time = pending
-                    gen = self.state.get(index, (0, 0, 0))[2]
-                    if op == 1:
-                        self.state[index] = (fresh, rate_time, (gen + 1) % 16)
-                    fresh, rate_time, gen = self.state.get(index, (0, 0, 0))
-                    dut.sta_st_done.value = 1
-                    dut.sta_st_rd_fresh.value = fresh if op == 2 else random.getrandbits(64)
-                    dut.sta_st_rd_rate_time.value = rate_time if op == 2 else random.getrandbits(64)
-                    dut.sta_st_rd_gen.value = gen if op == 2 else random.getrandbits(4)
-                    pending = None
-            dut.sta_st_ready.value = int(pending is None and random.random() >= 0.3)
+        op, index, fresh, rate_time = cmd
+        gen = self.state.get(index, (0, 0, 0))[2]
+        if op == 1:
+            self.state[index] = (fresh, rate_time, (gen + 1) % 16)
+        fresh, rate_time, gen = self.state.get(index, (0, 0, 0))
+        dut.sta_st_rd_fresh.value = fresh if op == 2 else random.getrandbits(64)
+        dut.sta_st_rd_rate_time.value = rate_time if op == 2 else random.getrandbits(64)
+        dut.sta_st_rd_gen.value = gen if op == 2 else random.getrandbits(4)
 
 
 class KeyStandIn:
@@ -491,6 +473,8 @@ async def test_errors(dut):
     holes = [0x0018, 0x001C, 0x002C, 0x0030, 0x00FC, 0x012C, 0x013C, 0x0200 - 4, 0x0204, 0x0234]
     holes += [0x0244, 0x0264, 0x0400, 0x0438, 0x047C, 0x04D0, 0x04EC, 0x04F4, 0xFFFC, 0x0001, 0x0102]
     holes += [0x07FC, 0x080C, 0x0811, 0x081C, 0x0820, 0x08FC, 0x0900]
+    # counter region: reason 0, reasons past the last, past SNAP_STEP, ports past 19
+    holes += [0x0A00, 0x0A38, 0x0A3C, 0x0A48, 0x0A7C, 0x0AD0, 0x0AFC, 0x0B50, 0x0BD0, 0x0C50, 0x0CD0, 0x0CFC]
     holes += [random.randrange(0x10000) for _ in range(150)]
     checked = 0
     for addr in holes:
@@ -1594,6 +1578,8 @@ SNAP_TX_FRAMES = 0x0C00
 SNAP_TX_BYTES = 0x0C80
 SNAP_BUSY, ROUTE_BUSY = 1, 2
 NUM_CAN = 16
+# a longer frame counts as this many bytes
+MAX_FRAME_BYTES = 65535
 DLC_LENGTHS = (0, 1, 2, 3, 4, 5, 6, 7, 8, 12, 16, 20, 24, 32, 48, 64)
 COUNTER_INPUTS = (
     "sta_cnt_swap", "sta_cnt_rd_done", "sta_cnt_rd_accept", "sta_cnt_rd_drop",
@@ -1635,6 +1621,9 @@ class PortFrames:
         self.left = [0] * NUM_PORT
         self.bytes = [0] * NUM_PORT
         self.head = [(0, 0)] * NUM_PORT
+        # Ethernet frames to send next, as beats and bytes of the last beat
+        self.forced = {}
+        self.last = {}
 
     def step(self):
         """One cycle: returns the beat vectors and the whole frames."""
@@ -1642,9 +1631,12 @@ class PortFrames:
         frames = []
         for port in range(NUM_PORT):
             if not self.left[port]:
-                if random.random() >= self.rate:
+                if port in self.forced:
+                    self.left[port], self.last[port] = self.forced.pop(port)
+                    self.bytes[port] = 0
+                elif random.random() >= self.rate:
                     continue
-                if port < NUM_CAN:
+                elif port < NUM_CAN:
                     code, flex = random.randrange(16), random.getrandbits(1)
                     self.head[port] = (code, flex)
                     self.bytes[port] = can_length(code, flex)
@@ -1659,7 +1651,9 @@ class PortFrames:
                 dlc |= code << (4 * port)
                 fdf |= flex << port
             else:
-                count = 8 if self.left[port] else random.randint(1, 8)
+                count = 8
+                if not self.left[port]:
+                    count = self.last.pop(port) if port in self.last else random.randint(1, 8)
                 keep |= ((1 << count) - 1) << (8 * (port - NUM_CAN))
                 self.bytes[port] += count
             if not self.left[port]:
@@ -1781,7 +1775,7 @@ class CounterBench(CsrBench):
                     dut.can_tx_error.value = error & 0xFFFF
                 for port, length in whole:
                     self.late[-1].append(((f"{kind}_frames", port), 1))
-                    self.late[-1].append(((f"{kind}_bytes", port), length))
+                    self.late[-1].append(((f"{kind}_bytes", port), min(length, MAX_FRAME_BYTES)))
 
     async def wait_counters(self, limit=1000):
         for _ in range(limit):
@@ -1858,6 +1852,35 @@ async def test_snapshot_counters(dut):
         assert bench.sums.get(name, 0) == total & 0xFFFFFFFF, f"{name}: {bench.sums.get(name)} vs {total}"
     assert bench.swaps == 14 and bench.totals[("drop", 13)] > 1000
     assert sum(bench.totals.get(("rx_bytes", port), 0) for port in range(NUM_PORT)) > 0
+
+
+@cocotb.test()
+async def test_long_frame_bytes(dut):
+    """Frames of 65,535 bytes count as themselves and longer ones as 65,535
+    bytes, on receive and on transmit."""
+    bench = CounterBench(dut)
+    bench.rx = PortFrames(0.0, 0.0)
+    bench.tx = PortFrames(0.0, 0.0)
+    await bench.start()
+    cocotb.start_soon(bench.run())
+
+    # 65,535, 65,536 and 70,001 bytes
+    shapes = {NUM_CAN: (8192, 7), NUM_CAN + 1: (8192, 8), NUM_CAN + 3: (8751, 1)}
+    for port, shape in shapes.items():
+        bench.rx.forced[port] = shape
+        bench.tx.forced[port] = shape
+    await ClockCycles(dut.clk, 2)
+    while any(bench.rx.left) or any(bench.tx.left):
+        await ClockCycles(dut.clk, 100)
+    await ClockCycles(dut.clk, 10)
+
+    names = [(kind, port) for kind in ("rx_frames", "rx_bytes", "tx_frames", "tx_bytes") for port in shapes]
+    await bench.snapshot()
+    await bench.read_all(names)
+    for port in shapes:
+        for kind in ("rx", "tx"):
+            assert bench.sums[(f"{kind}_frames", port)] == 1, f"{kind} frames of port {port}"
+            assert bench.sums[(f"{kind}_bytes", port)] == MAX_FRAME_BYTES, f"{kind} bytes of port {port}"
 
 
 async def answer_route_reads(dut, reads):

@@ -967,3 +967,59 @@ async def test_shed_without_room(dut):
         await env.send_eth(port, eth_frame("udp", 300))
     await env.drain()
     env.finish()
+
+
+@cocotb.test()
+async def test_long_frames(dut):
+    """Ethernet frames of more than 512 beats and CAN frames of more than 16
+    beats are dropped, and the next frame of the port or bus is taken."""
+    env = await setup(dut)
+    for port in range(4):
+        size = random.choice([4105, 4600, 6000])
+        await env.send_eth(port, eth_frame(random.choice(["raw", "udp"]), size))
+        await env.send_eth(port, eth_frame())
+    for bus in range(NUM_CAN):
+        fdf = random.randrange(2)
+        dlc = random.randrange(16)
+        payload = rand_payload(m.dlc_length(dlc, fdf))
+        env.send_can(bus, random.getrandbits(11), 0, fdf, 0, 0, dlc, payload, beats=random.choice([17, 20, 31]))
+        env.send_can(bus, random.getrandbits(11), 0, fdf, 0, 0, dlc, payload)
+    await env.drain()
+    env.finish()
+
+
+@cocotb.test()
+async def test_udp_header_past_end(dut):
+    """IPv4 UDP frames with IP options, cut before the end of the UDP header,
+    form an Ethernet key."""
+    env = await setup(dut)
+    for index in range(32):
+        vlan = index % 2 == 1
+        head = Ether(dst=rand_mac(), src=rand_mac())
+        if vlan:
+            head = head / Dot1Q(vlan=random.randrange(4096))
+        words = random.randrange(4 if vlan else 5, 11)
+        ip = IP(src="10.0.0.1", dst="10.0.0.2", options=b"\x01" * (4 * words))
+        frame = bytes(head / ip / UDP(sport=1, dport=random.randrange(65536)))
+        udp_end = len(bytes(head)) + 20 + 4 * words + 8
+        await env.send_eth(index % 4, frame[:random.randrange(60, udp_end)])
+    await env.drain()
+    env.finish()
+
+
+@cocotb.test()
+async def test_pdu_alignments(dut):
+    """Tunnel PDUs of every length at every byte offset within a beat, and a
+    last PDU cut 33 to 39 bytes into its data, in both encapsulations."""
+    env = await setup(dut, pace="mac")
+    lengths = list(range(9)) + [12, 16, 20, 24, 32, 48, 64]
+    for udp in (False, True):
+        for lead in range(8):
+            first = dict(rand_pdu(fd=False), data=rand_payload(lead))
+            pdus = [first] + [dict(rand_pdu(fd=True), data=rand_payload(n)) for n in random.sample(lengths, 16)]
+            await env.send_eth(random.randrange(4), tunnel_frame(pdus, udp=udp))
+            for kept in range(33, 40):
+                frame = tunnel_frame([first, dict(rand_pdu(fd=True), data=rand_payload(48))], udp=udp, pad=False)
+                await env.send_eth(random.randrange(4), frame[:len(frame) - 48 + kept])
+    await env.drain()
+    env.finish()

@@ -907,3 +907,26 @@ async def test_one_source_due_together(dut):
             beyond[klass] = max(beyond[klass], at - ready)
     dut._log.info("released late beyond the egress order, by class: %s cycles", dict(sorted(beyond.items())))
     assert max(beyond.values()) <= len(late) - GROUP_DUE_LIMIT, "later than one cycle per entry beyond the limit"
+
+
+@cocotb.test()
+async def test_short_steps(dut):
+    """Time steps that move the time base forward by 8 to 31 ns, with held
+    frames, frames falling due and frames arriving around each step."""
+    random.seed(cocotb.RANDOM_SEED + 13)
+    delays = [500, 520, 540, 600, 700, 1000, 2000, 4000]
+    await reset(dut, delays)
+    bench = Bench(dut, delays)
+
+    for _ in range(32):
+        for _ in range(random.randrange(100, 700)):
+            item = None
+            if random.random() < 0.3:
+                item = bench.outcome(random.randrange(NUM_PORT), random.randrange(NUM_CLASS), random_dest(),
+                                     delayed=random.random() < 0.9)
+            await bench.cycle(item)
+        bench.step_time(random.randrange(8, 32))
+
+    released, worst = await finish(bench, dut, 3000)
+    assert len(bench.step_edges) == 32
+    assert released > 300
