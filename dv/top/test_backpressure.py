@@ -2,7 +2,7 @@ import cocotb
 
 from cvy_env import NUM_ETH, CvyEnv
 from cvy_model import REG_PORT_SPEED, port_reg
-from cvy_routes import Routes, configure_tunnels, random_routes, random_template
+from cvy_routes import Routes, configure_tunnels, random_routes, random_template, source_keys
 from cvy_tables import NUM_CAN, PORT_ETH0
 from cvy_scenarios import bursty_ready, random_ready, routed_traffic, seeded
 from cvy_traffic import Traffic
@@ -18,13 +18,8 @@ async def test_backpressure(dut):
     await configure_tunnels(env, templates, pack_mask=rng.getrandbits(4), flush_ns=1200)
     for port in range(NUM_ETH):
         await env.write(port_reg(port, REG_PORT_SPEED), rng.choice((0, 5, 8, 10, 12, 15)))
-    keys = []
-    for port in range(NUM_ETH):
-        keys += traffic.eth_keys(port)
-    for bus in range(NUM_CAN):
-        keys += traffic.can_keys(bus)
     routes = Routes(env, traffic)
-    await random_routes(routes, rng, keys, exact_count=40, tern_count=8, default_share=0.9)
+    await random_routes(routes, rng, source_keys(traffic), exact_count=40, tern_count=8, default_share=0.9)
 
     for port in range(NUM_ETH):
         pattern = random_ready(seeded(rng), rng.choice((0.2, 0.5, 0.9)))

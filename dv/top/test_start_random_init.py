@@ -1,9 +1,8 @@
 import cocotb
 
-from cvy_env import NUM_ETH, CvyEnv
+from cvy_env import CvyEnv
 from cvy_model import COMMAND_REGISTERS
-from cvy_routes import Routes, configure_tunnels, random_routes, random_template
-from cvy_tables import NUM_CAN
+from cvy_routes import random_setup
 from cvy_scenarios import check_reset_values, routed_traffic
 from cvy_traffic import Traffic
 
@@ -22,15 +21,7 @@ async def test_from_any_initial_state(dut):
     await env.wait_init()
     env.model.init_done = True
     await env.sacrifice()
-    templates = [random_template(rng) for _ in range(NUM_ETH)]
-    await configure_tunnels(env, templates, pack_mask=rng.getrandbits(4), flush_ns=1000)
-    keys = []
-    for port in range(NUM_ETH):
-        keys += traffic.eth_keys(port)
-    for bus in range(NUM_CAN):
-        keys += traffic.can_keys(bus)
-    routes = Routes(env, traffic)
-    await random_routes(routes, rng, keys, exact_count=16, tern_count=4)
+    await random_setup(env, traffic, flush_ns=1000, exact_count=16, tern_count=4)
     await routed_traffic(env, traffic, eth_frames=10, can_frames=3, eth_gap=(3, 12), can_gap=(100, 400))
     await env.drain()
     env.finish(await env.check_traffic())
