@@ -63,12 +63,7 @@ module cvy_rel (
   // from the port does not fit the cycle. A jump gives a step of zero.
   localparam HIGH_W = DUE_W - 4;
 
-  // An offer is near when it can fall due in the next cycle, with a step of
-  // up to 7 ns and a rest of up to 7 ns, that is within 14 ns.
-  localparam [DUE_W-1:0] NEAR_NS = 15;
-
   reg [DUE_W-1:0] now_ns;
-  reg [DUE_W-1:0] now_near;
   reg [HIGH_W-1:0] now_high_next;
   reg [EPOCH_W-1:0] now_epoch;
   wire [4:0] low_since;
@@ -93,12 +88,10 @@ module cvy_rel (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       now_ns <= {DUE_W{1'b0}};
-      now_near <= {DUE_W{1'b0}};
       now_high_next <= {HIGH_W{1'b0}};
       now_epoch <= {EPOCH_W{1'b0}};
     end else begin
       now_ns <= time_ns[DUE_W-1:0];
-      now_near <= time_ns[DUE_W-1:0] + NEAR_NS;
       now_high_next <= time_ns[DUE_W-1:4] + 1'b1;
       now_epoch <= epoch;
     end
@@ -157,29 +150,28 @@ module cvy_rel (
 
   // arrival, second stage: due time, then a free entry or release at once
   reg valid_s2;
-  reg hold_s2;
+  // held entries one-hot by source group
+  reg [NUM_GROUP-1:0] hold_s2;
   reg [NUM_PORT-1:0] dest_s2;
   reg [ENQ_W-1:0] entry_s2;
-  reg [GROUP_W-1:0] group_s2;
   reg [FIFO_W-1:0] fifo_s2;
   reg [DUE_TAG_W-1:0] tag_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s2 <= 1'b0;
-      hold_s2  <= 1'b0;
+      hold_s2  <= {NUM_GROUP{1'b0}};
       dest_s2  <= {NUM_PORT{1'b0}};
       entry_s2 <= {ENQ_W{1'b0}};
-      group_s2 <= {GROUP_W{1'b0}};
       fifo_s2  <= {FIFO_W{1'b0}};
       tag_s2   <= {DUE_TAG_W{1'b0}};
     end else begin
       valid_s2 <= valid_s1;
-      hold_s2  <= valid_s1 && delayed_s1 && source_ok_s1 && (stamp_epoch_s1 == now_epoch);
+      hold_s2  <= {NUM_GROUP{valid_s1 && delayed_s1 && source_ok_s1 && (stamp_epoch_s1 == now_epoch)}} &
+          ({{(NUM_GROUP - 1) {1'b0}}, 1'b1} << group_s1);
       if (valid_s1) begin
         dest_s2  <= dest_s1;
         entry_s2 <= entry_s1;
-        group_s2 <= group_s1;
         fifo_s2  <= fifo_s1;
         tag_s2   <= {stamp_epoch_s1, stamp_s1 + delay_s1};
       end
@@ -198,16 +190,14 @@ module cvy_rel (
   wire store_s2;
   wire imm_valid;
 
-  assign store_s2  = valid_s2 && hold_s2 && free_valid[group_s2];
+  assign store_s2  = (store != {NUM_GROUP{1'b0}});
   assign imm_valid = valid_s2 && !store_s2;
 
   genvar group;
 
   generate
     for (group = 0; group < NUM_GROUP; group = group + 1) begin : g_group
-      localparam [GROUP_W-1:0] GROUP_ID = group;
-
-      assign store[group] = store_s2 && (group_s2 == GROUP_ID);
+      assign store[group] = valid_s2 && hold_s2[group] && free_valid[group];
 
       cvy_rel_group #(
           .NUM_ENTRY(GROUP_ENTRIES)
@@ -310,7 +300,6 @@ module cvy_rel (
             .clk(clk),
             .rst_n(rst_n),
             .now_ns(now_ns),
-            .now_near(now_near),
             .now_epoch(now_epoch),
             .push(move_valid[queue] && move_dest[queue*NUM_PORT+port]),
             .push_tag(move_tag[queue*DUE_TAG_W+:DUE_TAG_W]),

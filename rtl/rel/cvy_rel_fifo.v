@@ -39,6 +39,9 @@ module cvy_rel_fifo (
   wire ram_has;
   wire [1:0] slots_after_pop;
   wire fetch;
+  wire [WIDTH-1:0] slot0_kept;
+  wire [WIDTH-1:0] slot0_popped;
+  wire [WIDTH-1:0] slot1_next;
 
   cvy_ram_tp #(
       .DEPTH(DEPTH),
@@ -60,6 +63,12 @@ module cvy_rel_fifo (
 
   assign head_valid = (slots != 2'd0);
   assign head_data = slot0;
+
+  // Both outcomes of the late pop are prepared, so that it only selects the
+  // words at the end. The word that arrives goes behind those that stay.
+  assign slot0_kept = (inflight && slots == 2'd0) ? rd_data : slot0;
+  assign slot0_popped = (inflight && slots == 2'd1) ? rd_data : slot1;
+  assign slot1_next = (inflight && (pop ? slots != 2'd1 : slots != 2'd0)) ? rd_data : slot1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -91,17 +100,8 @@ module cvy_rel_fifo (
       inflight <= fetch;
       slots <= slots_after_pop + {1'b0, inflight};
 
-      // shift on pop, then append the word that arrives
-      if (pop) begin
-        slot0 <= slot1;
-      end
-      if (inflight) begin
-        if (slots_after_pop == 2'd0) begin
-          slot0 <= rd_data;
-        end else begin
-          slot1 <= rd_data;
-        end
-      end
+      slot0 <= pop ? slot0_popped : slot0_kept;
+      slot1 <= slot1_next;
     end
   end
 

@@ -128,33 +128,48 @@ module cvy_rel_group (
   // the head. Count and tail are read a stage ahead, with this cycle's
   // changes applied.
   wire [NUM_FIFO*COUNT_W-1:0] count_next;
-  reg [COUNT_W-1:0] arrival_count;
+  reg arrival_empty;
+  reg arrival_single;
   reg [ADDR_W-1:0] arrival_tail;
   reg retire_store;
   wire store_first;
   wire link_write;
   wire [ADDR_W-1:0] link_addr;
 
-  // the late store and retire only pick one of three sums of the count
+  // Only a count of zero or one matters to the arrival. Both are found for
+  // each of the three sums that the late store and retire pick from, with
+  // compares of the count instead of an adder after it.
   wire [COUNT_W-1:0] arrival_base;
   wire arrival_stored;
   wire arrival_retired;
+  wire base_zero;
+  wire base_one;
+  wire base_two;
+  wire base_full;
 
   assign arrival_base = count[arrival_fifo];
+  assign base_zero = (arrival_base == {COUNT_W{1'b0}});
+  assign base_one = (arrival_base == {{(COUNT_W - 1) {1'b0}}, 1'b1});
+  assign base_two = (arrival_base == {{(COUNT_W - 2) {1'b0}}, 2'b10});
+  assign base_full = (arrival_base == {COUNT_W{1'b1}});
   assign arrival_stored = store && (store_fifo == arrival_fifo);
   assign arrival_retired = issue_valid && issue_hot[arrival_fifo];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      arrival_count <= {COUNT_W{1'b0}};
-      arrival_tail  <= {ADDR_W{1'b0}};
+      arrival_empty  <= 1'b1;
+      arrival_single <= 1'b0;
+      arrival_tail   <= {ADDR_W{1'b0}};
     end else begin
       if (arrival_stored && !arrival_retired) begin
-        arrival_count <= arrival_base + 1'b1;
+        arrival_empty  <= base_full;
+        arrival_single <= base_zero;
       end else if (arrival_retired && !arrival_stored) begin
-        arrival_count <= arrival_base - 1'b1;
+        arrival_empty  <= base_one;
+        arrival_single <= base_two;
       end else begin
-        arrival_count <= arrival_base;
+        arrival_empty  <= base_zero;
+        arrival_single <= base_one;
       end
       if (arrival_stored) begin
         arrival_tail <= store_addr;
@@ -164,10 +179,9 @@ module cvy_rel_group (
     end
   end
 
-  assign store_first = (arrival_count == {COUNT_W{1'b0}}) ||
-      (retire_store && arrival_count == {{(COUNT_W - 1) {1'b0}}, 1'b1});
-  assign link_write = store && !store_first;
-  assign link_addr = arrival_tail;
+  assign store_first = arrival_empty || (retire_store && arrival_single);
+  assign link_write  = store && !store_first;
+  assign link_addr   = arrival_tail;
 
   // entry and link arrays, read at the address the mover issues
   wire [ ADDR_W-1:0] read_addr;
@@ -205,16 +219,6 @@ module cvy_rel_group (
   reg link_hit;
   reg [LINK_W-1:0] link_hit_data;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      link_hit <= 1'b0;
-      link_hit_data <= {LINK_W{1'b0}};
-    end else begin
-      link_hit <= link_write && (link_addr == read_addr);
-      link_hit_data <= {store_addr, store_tag};
-    end
-  end
-
   // chain: the entry under the mover and the one behind it
   wire [ADDR_W-1:0] next_addr;
   wire [DUE_TAG_W-1:0] next_tag;
@@ -237,6 +241,17 @@ module cvy_rel_group (
 
   assign issue_pick = !more && pick_valid && move_ready;
   assign read_addr  = more ? next_addr : pick_addr;
+
+  // the link write is compared with both read addresses before the late choice
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_hit <= 1'b0;
+      link_hit_data <= {LINK_W{1'b0}};
+    end else begin
+      link_hit <= link_write && (more ? (link_addr == next_addr) : (link_addr == pick_addr));
+      link_hit_data <= {store_addr, store_tag};
+    end
+  end
 
   // An arrival at s2 compares against the fifo issued in the same cycle.
   // The compare is made a cycle ahead against the s1 fifo, because the
@@ -307,8 +322,11 @@ module cvy_rel_group (
       wire retired;
       wire head_write;
       reg [SETTLE_W-1:0] settle;
-      wire [DUE_W-1:0] to_due;
+      wire [NS_W:0] due_low;
+      wire [DUE_W-NS_W-1:0] due_high;
       wire head_old;
+      reg late;
+      reg far;
       reg [NS_W-1:0] key;
 
       assign stored = store && (store_fifo == FIFO_ID);
@@ -352,17 +370,29 @@ module cvy_rel_group (
         end
       end
 
-      assign to_due = head_tag[fifo][DUE_W-1:0] - now_ns;
       assign head_old = (head_tag[fifo][DUE_TAG_W-1-:EPOCH_W] != now_epoch);
       assign flush[fifo] = filled[fifo] && head_old;
 
+      // The time to due is formed in two parts, and the borrow of the low
+      // part only selects between flags of the high part.
+      assign due_low = {1'b0, head_tag[fifo][NS_W-1:0]} - {1'b0, now_ns[NS_W-1:0]};
+      assign due_high = head_tag[fifo][DUE_W-1:NS_W] - now_ns[DUE_W-1:NS_W];
+
       always @(*) begin
-        if (to_due[DUE_W-1]) begin
+        if (due_low[NS_W]) begin
+          late = (due_high == {(DUE_W - NS_W) {1'b0}}) ||
+              (due_high[DUE_W-NS_W-1] && due_high[DUE_W-NS_W-2:0] != {(DUE_W - NS_W - 1) {1'b0}});
+          far = (due_high != {{(DUE_W - NS_W - 1) {1'b0}}, 1'b1});
+        end else begin
+          late = due_high[DUE_W-NS_W-1];
+          far  = (due_high != {(DUE_W - NS_W) {1'b0}});
+        end
+        if (late) begin
           key = {NS_W{1'b0}};
-        end else if (to_due[DUE_W-2:NS_W] != {(DUE_W - NS_W - 1) {1'b0}}) begin
+        end else if (far) begin
           key = {NS_W{1'b1}};
         end else begin
-          key = to_due[NS_W-1:0];
+          key = due_low[NS_W-1:0];
         end
       end
 
@@ -428,28 +458,35 @@ module cvy_rel_group (
   // ahead, without the one offered now, and checked again when it is used.
   reg [NUM_FIFO-1:0] flush_hot;
   reg [NUM_FIFO-1:0] flush_next;
-  reg flush_seen;
+  reg [NUM_FIFO-1:0] flush_below;
   wire [NUM_FIFO-1:0] flush_ready;
+  wire [NUM_FIFO-1:0] flush_candidate;
   wire flush_ok;
   reg [ADDR_W-1:0] flush_addr;
   reg [DUE_TAG_W-1:0] flush_tag;
   reg [FIFO_W-1:0] flush_fifo;
   reg [FIFO_W:0] index;
+  integer span;
 
   assign flush_ready = flush & ~owned;
   assign flush_ok = ((flush_hot & flush_ready) != {NUM_FIFO{1'b0}});
+  assign flush_candidate = flush_ready & ~flush_hot;
+
+  // the lowest candidate, with the candidates below each fifo found in a
+  // tree of doubling shifts instead of a chain
+  always @(*) begin
+    flush_below = flush_candidate << 1;
+    for (span = 1; span < NUM_FIFO; span = span * 2) begin
+      flush_below = flush_below | (flush_below << span);
+    end
+    flush_next = flush_candidate & ~flush_below;
+  end
 
   always @(*) begin
-    flush_next = {NUM_FIFO{1'b0}};
-    flush_seen = 1'b0;
     flush_addr = {ADDR_W{1'b0}};
     flush_tag  = {DUE_TAG_W{1'b0}};
     flush_fifo = {FIFO_W{1'b0}};
     for (index = 0; index < NUM_FIFO; index = index + 1) begin
-      if (flush_ready[index[FIFO_W-1:0]] && !flush_hot[index[FIFO_W-1:0]] && !flush_seen) begin
-        flush_next[index[FIFO_W-1:0]] = 1'b1;
-        flush_seen = 1'b1;
-      end
       if (flush_hot[index[FIFO_W-1:0]]) begin
         flush_addr = flush_addr | head_addr[index[FIFO_W-1:0]];
         flush_tag  = flush_tag | head_tag[index[FIFO_W-1:0]];

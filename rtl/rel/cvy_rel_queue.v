@@ -2,7 +2,6 @@ module cvy_rel_queue (
     clk,
     rst_n,
     now_ns,
-    now_near,
     now_epoch,
     push,
     push_tag,
@@ -35,7 +34,6 @@ module cvy_rel_queue (
   input wire clk;
   input wire rst_n;
   input wire [DUE_W-1:0] now_ns;
-  input wire [DUE_W-1:0] now_near;
   input wire [EPOCH_W-1:0] now_epoch;
   input wire push;
   input wire [DUE_TAG_W-1:0] push_tag;
@@ -48,26 +46,56 @@ module cvy_rel_queue (
   output wire [ENQ_W-1:0] offer_entry;
   output reg crowded;
 
-  // key of a tag against the time stage: ns to due, saturated, and the
-  // lowest value for an older epoch
-  function [RKEY_W-1:0] key_of;
+  // An offer is near when it can fall due in the next cycle, with a step of
+  // up to 7 ns and a rest of up to 7 ns, that is within 14 ns.
+  localparam [RKEY_W-1:0] NEAR_NS = 15;
+  localparam HIGH_W = DUE_W - RKEY_W;
+
+  // Key and near flag of a tag against the time stage. The key is the ns to
+  // due, saturated, and the lowest value for an older epoch. The difference
+  // is formed in a low and a high part, and the borrow of the low part only
+  // selects between flags of the high part found beside it, so that no
+  // carry runs through all 18 bits.
+  function [RKEY_W:0] offer_of;
     input [DUE_TAG_W-1:0] tag;
     input [DUE_W-1:0] now;
     input [EPOCH_W-1:0] epoch_now;
-    reg [DUE_W-1:0] diff;
+    reg [RKEY_W:0] low;
+    reg [HIGH_W-1:0] high;
+    reg high_zero;
+    reg high_ones;
+    reg negative;
+    reg near;
+    reg [RKEY_W-1:0] key;
     begin
-      diff = tag[DUE_W-1:0] - now;
-      if (tag[DUE_W+:EPOCH_W] != epoch_now) begin
-        key_of = RKEY_OLD;
-      end else if (!diff[DUE_W-1] && diff[DUE_W-2:RKEY_W-1] != {(DUE_W - RKEY_W) {1'b0}}) begin
-        key_of = RKEY_FAR;
-      end else if (diff[DUE_W-1] && diff[DUE_W-2:RKEY_W-1] != {(DUE_W - RKEY_W) {1'b1}}) begin
-        key_of = RKEY_LATE;
-      end else if (diff[RKEY_W-1:0] == RKEY_OLD) begin
-        key_of = RKEY_LATE;
+      low  = {1'b0, tag[RKEY_W-1:0]} - {1'b0, now[RKEY_W-1:0]};
+      high = tag[DUE_W-1:RKEY_W] - now[DUE_W-1:RKEY_W];
+
+      // high part of the difference is zero, all ones, or negative
+      if (low[RKEY_W]) begin
+        high_zero = (high == {{(HIGH_W - 1) {1'b0}}, 1'b1});
+        high_ones = (high == {HIGH_W{1'b0}});
+        negative  = (high == {HIGH_W{1'b0}}) || (high[HIGH_W-1] && high[HIGH_W-2:0] != {(HIGH_W - 1) {1'b0}});
       end else begin
-        key_of = diff[RKEY_W-1:0];
+        high_zero = (high == {HIGH_W{1'b0}});
+        high_ones = (high == {HIGH_W{1'b1}});
+        negative  = high[HIGH_W-1];
       end
+
+      if (tag[DUE_W+:EPOCH_W] != epoch_now) begin
+        key = RKEY_OLD;
+      end else if (!negative && !(high_zero && !low[RKEY_W-1])) begin
+        key = RKEY_FAR;
+      end else if (negative && !(high_ones && low[RKEY_W-1])) begin
+        key = RKEY_LATE;
+      end else if (low[RKEY_W-1:0] == RKEY_OLD) begin
+        key = RKEY_LATE;
+      end else begin
+        key = low[RKEY_W-1:0];
+      end
+
+      near = (tag[DUE_W+:EPOCH_W] != epoch_now) || negative || (high_zero && low[RKEY_W-1:0] < NEAR_NS);
+      offer_of = {near, key};
     end
   endfunction
 
@@ -91,16 +119,14 @@ module cvy_rel_queue (
       .wr_data({push_tag, push_entry})
   );
 
-  // Four words ahead of the array in a ring. A word taken for release is
-  // popped in the next cycle, from a register, and the word behind it is
-  // offered meanwhile. Both offers are prepared in registers, so the take
-  // reaches only the register that selects between them.
+  // Four words ahead of the array, with the head in word 0. A word taken
+  // for release is popped in the next cycle, from a register, and the word
+  // behind it is offered meanwhile. Both offers are prepared in registers,
+  // so the take reaches only the register that selects between them.
   localparam RING = 4;
   localparam RING_W = 2;
 
   reg [WIDTH-1:0] ring[0:RING-1];
-  reg [RING_W-1:0] head_ptr;
-  reg [RING_W-1:0] tail_ptr;
   reg [RING_W:0] held;
   reg taken;
   reg stay_valid;
@@ -111,62 +137,38 @@ module cvy_rel_queue (
   reg [RKEY_W-1:0] move_key;
   wire pop;
   wire head_valid;
-  wire [RKEY_W-1:0] ring_key[0:RING-1];
-  wire [RING_W-1:0] second_ptr;
-  wire [RING_W-1:0] head_next;
-  wire [RING_W-1:0] second_next;
-  wire [RING_W-1:0] offer_ptr;
+  wire [RING_W:0] fill;
+  wire [RKEY_W:0] word_offer[0:RING-2];
+  wire [RKEY_W:0] stay_next;
+  wire [RKEY_W:0] move_next;
   integer slot;
   genvar position;
 
-  generate
-    for (position = 0; position < RING; position = position + 1) begin : g_key
-      assign ring_key[position] = key_of(ring[position][WIDTH-1:ENQ_W], now_ns, now_epoch);
-    end
-  endgenerate
-
   assign pop = taken;
   assign head_valid = (held != 3'd0);
-  assign second_ptr = head_ptr + 1'b1;
   assign fetch = (wr_ptr != rd_ptr) &&
       ({1'b0, held} + {{RING_W{1'b0}}, inflight} < RING + {{RING_W{1'b0}}, pop});
 
-  // head and second word of the next cycle
-  assign head_next = pop ? second_ptr : head_ptr;
-  assign second_next = head_next + 1'b1;
+  // an arriving word is written behind the words that stay after a pop
+  assign fill = held - {{RING_W{1'b0}}, pop};
 
   // Both offers go out with a one-hot select (stay in bit 0), so that the
   // egress can order them before the select.
   assign offer_valid = {move_valid, stay_valid};
   assign offer_near = {move_near, stay_near};
   assign offer_key = {move_key, stay_key};
-  assign offer_ptr = offer_select[1] ? second_ptr : head_ptr;
-  assign offer_entry = ring[offer_ptr][ENQ_W-1:0];
+  assign offer_entry = offer_select[1] ? ring[1][ENQ_W-1:0] : ring[0][ENQ_W-1:0];
 
-  // near: due before now_near, found without the saturation of key_of
-  function near_of;
-    input [DUE_TAG_W-1:0] tag;
-    input [DUE_W-1:0] now;
-    input [DUE_W-1:0] near_time;
-    input [EPOCH_W-1:0] epoch_now;
-    reg [DUE_W-1:0] diff;
-    reg [DUE_W-1:0] beyond;
-    begin
-      diff = tag[DUE_W-1:0] - now;
-      beyond = tag[DUE_W-1:0] - near_time;
-      near_of = (tag[DUE_W+:EPOCH_W] != epoch_now) || diff[DUE_W-1] || beyond[DUE_W-1];
-    end
-  endfunction
-
-  wire [RING-1:0] ring_near;
-
+  // Offers are formed for the first three words, and the pop only selects
+  // among them, so that every subtract starts from registers.
   generate
-    for (position = 0; position < RING; position = position + 1) begin : g_near
-      assign ring_near[position] = near_of(
-          ring[position][WIDTH-1:ENQ_W], now_ns, now_near, now_epoch
-      );
+    for (position = 0; position < RING - 1; position = position + 1) begin : g_word
+      assign word_offer[position] = offer_of(ring[position][WIDTH-1:ENQ_W], now_ns, now_epoch);
     end
   endgenerate
+
+  assign stay_next = pop ? word_offer[1] : word_offer[0];
+  assign move_next = pop ? word_offer[2] : word_offer[1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -177,8 +179,6 @@ module cvy_rel_queue (
       crowded <= 1'b0;
       taken <= 1'b0;
       offer_select <= 2'b01;
-      head_ptr <= {RING_W{1'b0}};
-      tail_ptr <= {RING_W{1'b0}};
       held <= {(RING_W + 1) {1'b0}};
       stay_valid <= 1'b0;
       stay_near <= 1'b0;
@@ -202,20 +202,21 @@ module cvy_rel_queue (
       taken <= take;
       offer_select <= {take, !take};
 
-      if (inflight) begin
-        ring[tail_ptr] <= rd_data;
-        tail_ptr <= tail_ptr + 1'b1;
+      if (pop) begin
+        for (slot = 0; slot < RING - 1; slot = slot + 1) begin
+          ring[slot] <= ring[slot+1];
+        end
       end
-      held <= held - {{RING_W{1'b0}}, pop} + {{RING_W{1'b0}}, inflight};
-      head_ptr <= head_next;
+      if (inflight) begin
+        ring[fill[RING_W-1:0]] <= rd_data;
+      end
+      held <= fill + {{RING_W{1'b0}}, inflight};
 
       // a word that has just arrived gets its key a cycle later
       stay_valid <= pop ? (held >= 3'd2) : (held != 3'd0);
-      stay_near <= ring_near[head_next];
-      stay_key <= ring_key[head_next];
+      {stay_near, stay_key} <= stay_next;
       move_valid <= pop ? (held >= 3'd3) : (held >= 3'd2);
-      move_near <= ring_near[second_next];
-      move_key <= ring_key[second_next];
+      {move_near, move_key} <= move_next;
     end
   end
 
