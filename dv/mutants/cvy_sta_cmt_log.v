@@ -129,8 +129,8 @@ module cvy_sta_cmt_log (
   input wire [29:0] head_end_idx;
   output wire [4:0] cmt_grant;
   output wire [4:0] rd_en;
-  output wire [5:0] rd_entry;
-  output wire [5:0] rd_end_idx;
+  output wire [29:0] rd_entry;
+  output wire [29:0] rd_end_idx;
   input wire [4:0] rd_handle_valid;
   input wire [59:0] rd_handle;
   input wire [54:0] rd_len;

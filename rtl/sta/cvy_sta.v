@@ -203,8 +203,8 @@ module cvy_sta (
   wire [NUM_CHAN*ROQ_IDX_W-1:0] head_entry;
   wire [NUM_CHAN*ROQ_IDX_W-1:0] head_end_idx;
   wire [NUM_CHAN-1:0] rd_en;
-  wire [ROQ_IDX_W-1:0] rd_entry;
-  wire [ROQ_IDX_W-1:0] rd_end_idx;
+  wire [NUM_CHAN*ROQ_IDX_W-1:0] rd_entry;
+  wire [NUM_CHAN*ROQ_IDX_W-1:0] rd_end_idx;
   wire [NUM_CHAN-1:0] rd_handle_valid;
   wire [NUM_CHAN*CELL_IDX_W-1:0] rd_handle;
   wire [NUM_CHAN*LEN_W-1:0] rd_len;
@@ -387,8 +387,8 @@ module cvy_sta (
           .cmt_entry(head_entry[chan*ROQ_IDX_W+:ROQ_IDX_W]),
           .cmt_end_idx(head_end_idx[chan*ROQ_IDX_W+:ROQ_IDX_W]),
           .cmt_rd_en(rd_en[chan]),
-          .cmt_rd_entry(rd_entry),
-          .cmt_rd_end_idx(rd_end_idx),
+          .cmt_rd_entry(rd_entry[chan*ROQ_IDX_W+:ROQ_IDX_W]),
+          .cmt_rd_end_idx(rd_end_idx[chan*ROQ_IDX_W+:ROQ_IDX_W]),
           .cmt_handle_valid(rd_handle_valid[chan]),
           .cmt_handle(rd_handle[chan*CELL_IDX_W+:CELL_IDX_W]),
           .cmt_len(rd_len[chan*LEN_W+:LEN_W]),

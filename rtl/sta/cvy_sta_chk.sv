@@ -27,6 +27,10 @@ module cvy_sta_chk (
     sta_ev_reason,
     cmt_grant,
     head_entry,
+    head_end_idx,
+    rd_en,
+    rd_entry,
+    rd_end_idx,
     sta_mac_req_valid,
     sta_mac_req_chan,
     sta_mac_req_tag,
@@ -79,6 +83,10 @@ module cvy_sta_chk (
   input wire [REASON_W-1:0] sta_ev_reason;
   input wire [NUM_CHAN-1:0] cmt_grant;
   input wire [NUM_CHAN*ROQ_IDX_W-1:0] head_entry;
+  input wire [NUM_CHAN*ROQ_IDX_W-1:0] head_end_idx;
+  input wire [NUM_CHAN-1:0] rd_en;
+  input wire [NUM_CHAN*ROQ_IDX_W-1:0] rd_entry;
+  input wire [NUM_CHAN*ROQ_IDX_W-1:0] rd_end_idx;
   input wire sta_mac_req_valid;
   input wire [CHAN_W-1:0] sta_mac_req_chan;
   input wire [TAG_W-1:0] sta_mac_req_tag;
@@ -311,6 +319,19 @@ module cvy_sta_chk (
   a_command_slot :
   assert property (csr_st_valid && sta_st_ready |-> cmt_grant == {NUM_CHAN{1'b0}});
 
+  // queue reads at the head granted a cycle before
+  for (genvar chan = 0; chan < NUM_CHAN; chan++) begin : g_read
+    a_read_granted :
+    assert property (rd_en[chan] |-> $past(cmt_grant[chan]) &&
+                     rd_entry[chan*ROQ_IDX_W+:ROQ_IDX_W] ==
+                     $past(head_entry[chan*ROQ_IDX_W+:ROQ_IDX_W]) &&
+                     rd_end_idx[chan*ROQ_IDX_W+:ROQ_IDX_W] ==
+                     $past(head_end_idx[chan*ROQ_IDX_W+:ROQ_IDX_W]))
+    else $error("channel %0d reads entry %0d, end %0d, not its last granted head", chan,
+                $sampled(rd_entry[chan*ROQ_IDX_W+:ROQ_IDX_W]),
+                $sampled(rd_end_idx[chan*ROQ_IDX_W+:ROQ_IDX_W]));
+  end
+
   // one outcome per commit, one done per command
   a_outcome_commit :
   assert property (sta_ev_valid |-> $past(|cmt_grant, COMMIT_LATENCY))
@@ -395,6 +416,10 @@ bind cvy_sta cvy_sta_chk u_cvy_sta_chk (
     .sta_ev_reason(sta_ev_reason),
     .cmt_grant(cmt_grant),
     .head_entry(head_entry),
+    .head_end_idx(head_end_idx),
+    .rd_en(rd_en),
+    .rd_entry(rd_entry),
+    .rd_end_idx(rd_end_idx),
     .sta_mac_req_valid(sta_mac_req_valid),
     .sta_mac_req_chan(sta_mac_req_chan),
     .sta_mac_req_tag(sta_mac_req_tag),

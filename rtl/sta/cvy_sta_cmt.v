@@ -137,8 +137,8 @@ module cvy_sta_cmt (
   input wire [NUM_CHAN*ROQ_IDX_W-1:0] head_end_idx;
   output wire [NUM_CHAN-1:0] cmt_grant;
   output wire [NUM_CHAN-1:0] rd_en;
-  output wire [ROQ_IDX_W-1:0] rd_entry;
-  output wire [ROQ_IDX_W-1:0] rd_end_idx;
+  output wire [NUM_CHAN*ROQ_IDX_W-1:0] rd_entry;
+  output wire [NUM_CHAN*ROQ_IDX_W-1:0] rd_end_idx;
   input wire [NUM_CHAN-1:0] rd_handle_valid;
   input wire [NUM_CHAN*CELL_IDX_W-1:0] rd_handle;
   input wire [NUM_CHAN*LEN_W-1:0] rd_len;
@@ -587,17 +587,29 @@ module cvy_sta_cmt (
     st_time_s1 <= csr_st_rate_time;
   end
 
-  // entry reads
+  // Each queue reads at its own copy of the entry and end index, loaded
+  // only when that queue is granted. A shared register would drive the read
+  // muxes of all five queues, too wide a fanout for the clock.
   genvar read_chan;
   generate
-    for (read_chan = 0; read_chan < NUM_CHAN; read_chan = read_chan + 1) begin : g_rd_en
+    for (read_chan = 0; read_chan < NUM_CHAN; read_chan = read_chan + 1) begin : g_rd
       localparam [CHAN_W-1:0] CHAN_ID = read_chan;
+
+      reg [ROQ_IDX_W-1:0] queue_entry_s1;
+      reg [ROQ_IDX_W-1:0] queue_end_idx_s1;
+
+      always @(posedge clk) begin
+        if (rr_grant_s0[read_chan]) begin
+          queue_entry_s1   <= head_entry[read_chan*ROQ_IDX_W+:ROQ_IDX_W];
+          queue_end_idx_s1 <= head_end_idx[read_chan*ROQ_IDX_W+:ROQ_IDX_W];
+        end
+      end
+
       assign rd_en[read_chan] = cmt_valid_s1 && (chan_s1 == CHAN_ID);
+      assign rd_entry[read_chan*ROQ_IDX_W+:ROQ_IDX_W] = queue_entry_s1;
+      assign rd_end_idx[read_chan*ROQ_IDX_W+:ROQ_IDX_W] = queue_end_idx_s1;
     end
   endgenerate
-
-  assign rd_entry   = entry_s1;
-  assign rd_end_idx = end_idx_s1;
 
   cvy_ram_tp #(
       .DEPTH(RES_DEPTH),
