@@ -5,6 +5,7 @@ set options(out) {}
 set options(threads) 1
 set options(paths) 20
 set options(effort) medium
+set options(stages) {}
 foreach name {define lib lef dont_use keep} {
   set options($name) {}
 }
@@ -94,7 +95,11 @@ if {[llength $options(keep)] > 0} {
 }
 read_sdc $options(sdc)
 
-synthesize -effort $options(effort)
+set synthesize_args [list -effort $options(effort)]
+if {$options(stages) ne {}} {
+  lappend synthesize_args -stages $options(stages)
+}
+synthesize {*}$synthesize_args
 
 # netlist and reports
 set out $options(out)

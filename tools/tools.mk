@@ -43,3 +43,50 @@ syn_full = gatesyn tools/synth.tcl -top $(1) -f $(2) -sdc $(3) -out $(4) -thread
 	$(addprefix -define ,$(SYNTH_DEFINES)) $(addprefix -lib ,$(SYNTH_LIBS)) \
 	$(addprefix -lef ,$(SYNTH_LEFS)) $(foreach cell,$(SYNTH_DONT_USE),-dont_use '$(cell)') \
 	$(addprefix -keep ,$(SYNTH_KEEP)) $(addprefix -effort ,$(SYNTH_EFFORT))
+
+# layout: the flow's OpenROAD steps run on laypnr, which takes OpenROAD's
+# command line and Tcl; its version is printed by PNR_VERSION
+PNR_OPENROAD_EXE ?= $(shell command -v laypnr)
+
+# gate-level simulation: the netlist carries no delays, so the cells' specify
+# paths and timing checks are left out; no start option is given, because
+# Poppy starts every register and memory at x
+SIM_GLS_FLAGS := -nospecify
+sim_gls = $(call sim_cocotb,$(1),$(2),$(3)) $(SIM_GLS_FLAGS)
+
+# equivalence of a unit's netlist with its RTL (make eqcheck)
+
+# $(call eq_synth,TOP,FILE_LIST,SDC,OUT_DIR,STAGES_DIR): syn_full, which also
+# writes the inner stages that guide the proof; they leave the netlist as it is
+eq_synth = $(call syn_full,$(1),$(2),$(3),$(4)) -stages $(5)
+
+# $(call eq_reference,TOP,FILE_LIST,OUT_FILE): the RTL as golden, macros kept
+# as boxes that are compared at their pins, findings in OUT_FILE.findings
+eq_reference = gatesyn ref --top $(1) $(addprefix --lib ,$(SYNTH_LIBS)) \
+	$(addprefix -D ,$(SYNTH_DEFINES)) -f $(2) -o $(3) --findings $(3).findings
+
+# cells that layout adds without logic, taken out of a routed netlist
+EQ_PHYSICAL_CELLS := FILLER* DECAP* TAPCELL*
+
+# $(call eq_netlist,NETLIST,OUT_FILE): a copy that the checker reads
+eq_netlist = python3 tools/eqcheck_netlist.py $(addprefix --lib ,$(SYNTH_LIBS)) \
+	$(foreach cell,$(EQ_PHYSICAL_CELLS),--physical '$(cell)') --output $(2) $(1)
+
+# The checker refuses inputs in the folder it runs in and paths through a
+# symbolic link, so the inputs go to RUN_DIR/in and RUN_DIR is a real path.
+EQ_BUDGET ?= 3600
+# Synthesis takes the design to be reset at the start and may rest on the
+# states that the reset reaches, so the check starts from the reset as well.
+EQ_RESET := rst_n=0
+EQ_RESET_CYCLES := 2
+# $(call eq_job,TOP,RUN_DIR)
+eq_job = python3 tools/eqcheck_job.py --top $(1) --reference $(2)/in/ref.v \
+	--netlist $(2)/in/netlist.v --findings $(2)/in/ref.v.findings --hints $(2)/in/stages \
+	$(addprefix --lib ,$(SYNTH_LIBS)) --clock clk $(addprefix --reset ,$(EQ_RESET)) \
+	--reset-cycles $(EQ_RESET_CYCLES) --budget $(EQ_BUDGET) --threads $(JOBS) --output $(2)/job.yaml
+
+# $(call eq_run,RUN_DIR): exit 0 is a proof, 1 a difference, 2 no answer and
+# 3 to 5 a refused input or a failed run
+eq_run = cd $(1) && eqcheck --config job.yaml
+eq_result = case $(1) in 0) echo proved;; 1) echo not equal;; 2) echo undecided;; *) echo refused;; esac
+EQ_SUMMARY_PATTERN := diagnosis:|Verdict:
