@@ -63,12 +63,16 @@ help:
 	@echo "make test                        every unit and top-level test"
 	@echo "make lint                        Verilator and slang on every file list"
 	@echo "make elab                        synthesis front end on the whole design"
+	@echo "make gls [GLS_NETLIST=<file>]    gate-level simulation of the netlist of make synth"
 	@echo "make ci                          lint, elab, test and mutants"
 	@echo "make mutants                     mutation runs of units $(MUTANT_UNITS)"
 	@echo "make mutant-proofs               equivalence proofs of the waived mutation rows"
+	@echo "make equiv [UNIT=<unit>]         equivalence of each unit's netlist with its RTL"
+	@echo "                                 (EQ_NETLIST=<file>: that netlist of UNIT instead)"
 	@echo "make model                       protocol models"
 	@echo "make venv                        Python environment in $(VENV)"
 	@echo "make versions                    versions of every tool"
+	@echo "make pnr [UNIT=<unit>]           place and route of each unit, outside ci"
 
 # tool check, before anything runs
 
@@ -337,6 +341,132 @@ synth:
 	echo "synth $(synth_top): $$(( $$(date +%s) - start )) s"
 	@python3 syn/timing_summary.py $(if $(UNIT),,$(addprefix --unit ,$(SYNTH_INSTANCES))) \
 	  --macros '$(ASAP7_MACROS)' $(run) | tee $(run)/summary.txt
+
+# place and route, outside ci: each unit as its own top, synthesized as by
+# make synth and taken through the OpenROAD flow in $(BUILD)/pnr/<unit>/
+
+PNR_UNITS := buf csr lkp ing mac rel sta egr
+PNR_CORES ?= 3
+PNR_PLATFORM := asap7
+
+pnr_work = $(abspath $(BUILD))/pnr/$(1)
+pnr_results = $(call pnr_work,$(1))/results/$(PNR_PLATFORM)/$(1)/base
+pnr_logs = $(call pnr_work,$(1))/logs/$(PNR_PLATFORM)/$(1)/base
+pnr_reports = $(call pnr_work,$(1))/reports/$(PNR_PLATFORM)/$(1)/base
+
+# The flow gets the netlist and constraints in its results folder, and make
+# is told they are up to date (-o), so it skips its own synthesis. It runs
+# outside this make's job server and variables.
+pnr_flow = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(CURDIR)/pnr/config.mk UNIT=$(1) SYNTH_DIR=$(abspath $(BUILD))/synth/$(1) \
+	FLOW_HOME=$(FLOW_HOME) WORK_HOME=$(call pnr_work,$(1)) NUM_CORES=$(PNR_CORES) \
+	OPENROAD_EXE=$(PNR_OPENROAD_EXE) \
+	-o $(call pnr_results,$(1))/1_2_yosys.v -o $(call pnr_results,$(1))/1_2_yosys.sdc \
+	$(call pnr_logs,$(1))/6_report.log
+
+.PHONY: pnr
+pnr:
+	@status=0; for unit in $(or $(UNIT),$(PNR_UNITS)); do \
+	  $(MAKE) --no-print-directory run-pnr-$$unit || status=1; \
+	done; exit $$status
+
+run-pnr-%: run = $(call pnr_work,$*)
+run-pnr-%:
+	@$(call require,pnr/config.mk pnr/cvy_pnr.sdc pnr/corner_slack.tcl pnr/check_pnr.py pnr/macro_lef.py)
+	@[ -x "$(PNR_OPENROAD_EXE)" ] || { echo "place and route tool not found" >&2; exit 1; }
+	@$(MAKE) --no-print-directory synth UNIT=$* MODULE=
+	@rm -rf $(run) && mkdir -p $(call pnr_results,$*)
+	@cp $(BUILD)/synth/$*/netlist.v $(call pnr_results,$*)/1_2_yosys.v
+	@cp pnr/cvy_pnr.sdc $(call pnr_results,$*)/1_2_yosys.sdc
+	@python3 pnr/macro_lef.py $(run)/lef $(addprefix $(ASAP7)/lef/,$(addsuffix .lef,$(ASAP7_MACROS)))
+	@echo "pnr cvy_$*: $(PNR_CORES) cores, log in $(run)/flow.log"
+	@start=$$(date +%s); status=0; \
+	$(call pnr_flow,$*) > $(run)/flow.log 2>&1 || status=$$?; \
+	echo "pnr cvy_$*: flow exit $$status, $$(( $$(date +%s) - start )) s" | tee $(run)/time.txt; \
+	[ $$status = 0 ] || tail -n 30 $(run)/flow.log
+	@python3 pnr/check_pnr.py --flow-status $$(grep -o 'exit [0-9]*' $(run)/time.txt | cut -d ' ' -f 2) \
+	  $(call pnr_logs,$*) $(call pnr_reports,$*) | tee $(run)/summary.txt
+
+# gate-level simulation of the netlist of make synth, from unknown values:
+# the reset test of dv/gls and one top-level test with its testbench as is.
+# The bound checkers are left out, because the signals they name are gone
+# from the netlist.
+
+GLS_NETLIST ?= $(BUILD)/synth/top/netlist.v
+GLS_CELLS := $(sort $(wildcard $(ASAP7)/verilog/stdcell/*RVT*.v)) $(ASAP7)/verilog/stdcell/empty.v
+GLS_TIMEOUT ?= 7200
+GLS_RUNS := reset_x ethertype_not_tunnel
+
+gls_module_reset_x := test_reset_x
+gls_path_reset_x := dv/gls
+gls_module_ethertype_not_tunnel := test_routing
+gls_path_ethertype_not_tunnel := dv/top
+gls_filter_ethertype_not_tunnel := test_ethertype_not_tunnel
+
+# the cell models come last, so their timescale does not carry into the
+# netlist and the testbench
+gls_sources = $(GLS_NETLIST) dv/top/tb_top.sv dv/models/models.f $(GLS_CELLS)
+
+.PHONY: gls
+gls:
+	@$(MAKE) --no-print-directory -k -j $(JOBS) -O $(addprefix run-gls-,$(GLS_RUNS)) || true
+	@$(RESULTS) --total --error-pattern '$(SIM_ERROR_PATTERN)' $(addprefix $(BUILD)/gls/,$(GLS_RUNS))
+
+run-gls-%: run = $(BUILD)/gls/$*
+run-gls-%: venv-ready
+	@rm -rf $(run) && mkdir -p $(run)
+	@$(call require,rtl/include $(gls_sources) $(gls_path_$*)/$(gls_module_$*).py,$(run)/sim.log)
+	@$(call file_list,$(gls_sources),$(run))
+	@echo "gls $*: $(GLS_NETLIST) on the simulator, seed $(SEED)"
+	@start=$$(date +%s); \
+	$(call run_logged,$(run),env COCOTB_TEST_FILTER='$(gls_filter_$*)' \
+	  $(call cocotb_env,tb_top,$(gls_module_$*),$(run),$(gls_path_$*)) \
+	  $(call sim_gls,tb_top,$(run)/files.f,$(SEED))); \
+	echo "gls $*: $$(( $$(date +%s) - start )) s" | tee $(run)/time.txt
+run-gls-%: RUN_TIMEOUT = $(GLS_TIMEOUT)
+
+# equivalence of each unit's netlist with its RTL, smallest unit first. The
+# unit is synthesized as by make synth; EQ_NETLIST names another netlist of
+# the same unit to compare instead, such as the routed one.
+
+EQ_UNITS := buf csr lkp ing mac rel sta egr
+
+.PHONY: equiv
+equiv:
+	$(if $(and $(EQ_NETLIST),$(filter-out 1,$(words $(UNIT)))),$(error EQ_NETLIST needs one UNIT))
+	@status=0; for unit in $(or $(UNIT),$(EQ_UNITS)); do \
+	  $(MAKE) --no-print-directory run-equiv-$$unit || status=1; \
+	done; \
+	$(if $(UNIT),,cat $(addsuffix /summary.txt,$(addprefix $(BUILD)/equiv/,$(EQ_UNITS))) 2> /dev/null || true;) \
+	exit $$status
+
+run-equiv-%: run = $(BUILD)/equiv/$*
+run-equiv-%: netlist = $(or $(EQ_NETLIST),$(run)/synth/netlist.v)
+run-equiv-%:
+	@rm -rf $(run) && mkdir -p $(run)/in $(run)/synth
+	@$(call require,rtl/include rtl/lib/lib.f rtl/$*/$*.f $(SYNTH_SDC) $(SYNTH_LIBS) $(SYNTH_LEFS) $(EQ_NETLIST),$(run)/summary.txt)
+	@$(call file_list,rtl/lib/lib.f rtl/$*/$*.f,$(run)/synth)
+	@echo "equivalence cvy_$*: synthesis, $(JOBS) threads, log in $(run)/synth/synth.log"
+	@start=$$(date +%s); \
+	$(call eq_synth,cvy_$*,$(run)/synth/files.f,$(SYNTH_SDC),$(run)/synth,$(run)/in/stages) \
+	  > $(run)/synth/synth.log 2>&1 \
+	  || { tail -n 30 $(run)/synth/synth.log; echo "equivalence cvy_$*: synthesis failed" | tee $(run)/summary.txt >&2; exit 1; }; \
+	echo "equivalence cvy_$*: synthesis $$(( $$(date +%s) - start )) s"
+	@$(call eq_reference,cvy_$*,$(run)/synth/files.f,$(run)/in/ref.v) > $(run)/reference.log 2>&1 \
+	  || { tail -n 30 $(run)/reference.log; echo "equivalence cvy_$*: reference failed" | tee $(run)/summary.txt >&2; exit 1; }
+	@echo "equivalence cvy_$*: netlist $(netlist)"
+	@$(call eq_netlist,$(netlist),$(run)/in/netlist.v) > $(run)/netlist.txt \
+	  || { echo "equivalence cvy_$*: netlist refused" | tee $(run)/summary.txt >&2; exit 1; }
+	@sed 's/^/  /' $(run)/netlist.txt
+	@$(call eq_job,cvy_$*,$(run)) | sed 's/^/  /'
+	@start=$$(date +%s); status=0; \
+	( $(call eq_run,$(run)) ) > $(run)/run.log 2>&1 || status=$$?; \
+	result=$$($(call eq_result,$$status)); \
+	echo "equivalence cvy_$*: $$result (exit $$status), $$(head -n 1 $(run)/netlist.txt), $$(( $$(date +%s) - start )) s, netlist $(netlist)" \
+	  > $(run)/summary.txt; \
+	grep -h -E '$(EQ_SUMMARY_PATTERN)' $(run)/run.log | tail -n 6 | sed 's/^/  /' >> $(run)/summary.txt || true; \
+	cat $(run)/summary.txt; \
+	[ $$status = 0 ]
 
 # line and branch coverage on Verilator: every cocotb unit testbench and
 # every top-level test, merged and judged over the shipped RTL
