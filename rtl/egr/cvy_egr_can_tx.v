@@ -51,7 +51,7 @@ module cvy_egr_can_tx (
   output pop;
   output reg desc_req_valid;
   input desc_req_ready;
-  output reg [CELL_IDX_W-1:0] desc_req_handle;
+  output [CELL_IDX_W-1:0] desc_req_handle;
   input desc_rsp_valid;
   input [DESC_W-1:0] desc_rsp_data;
   output reg rd_req_valid;
@@ -62,7 +62,7 @@ module cvy_egr_can_tx (
   input [CELL_IDX_W-1:0] rd_rsp_next;
   output reg done_valid;
   input done_ready;
-  output reg [CELL_IDX_W-1:0] done_handle;
+  output [CELL_IDX_W-1:0] done_handle;
   output reg sent_valid;
   output reg can_tx_valid;
   input can_tx_ready;
@@ -96,7 +96,6 @@ module cvy_egr_can_tx (
 
   reg [BEAT_IDX_W-1:0] beat;
   reg err_pending;
-  reg [CELL_IDX_W-1:0] out_handle;
 
   wire out_free;
   wire out_accept;
@@ -156,11 +155,7 @@ module cvy_egr_can_tx (
     end
   end
 
-  always @(posedge clk) begin
-    if (pop) begin
-      desc_req_handle <= head_handle;
-    end
-  end
+  assign desc_req_handle = frame_handle;
 
   // lengths above 64 cannot reach a CAN bus, so only the low bits are kept
   always @(posedge clk) begin
@@ -317,12 +312,6 @@ module cvy_egr_can_tx (
     end
   end
 
-  always @(posedge clk) begin
-    if (beat_load) begin
-      out_handle <= frame_handle;
-    end
-  end
-
   // decrement after the last beat
   assign frame_sent = out_accept & can_tx_last & ~can_tx_error;
 
@@ -340,10 +329,7 @@ module cvy_egr_can_tx (
     end
   end
 
-  always @(posedge clk) begin
-    if (frame_sent) begin
-      done_handle <= out_handle;
-    end
-  end
+  // the next pop waits for the decrement, so the handle is still in hand
+  assign done_handle = frame_handle;
 
 endmodule

@@ -23,6 +23,10 @@ module cvy_egr_decmerge (
   localparam GROUP_BITS = NUM * SLOTS;
   localparam SCAN_W = (SLOTS > GROUPS) ? SLOTS : GROUPS;
 
+  // the read row is merged over sets of eight groups before its register
+  localparam SET_W = 3;
+  localparam SETS = GROUPS >> SET_W;
+
   localparam OUT_DEPTH = 8;
   localparam OUT_PTR_W = 3;
   localparam OUT_USED_W = 4;
@@ -50,6 +54,9 @@ module cvy_egr_decmerge (
   wire [GROUPS-1:0] group_pending;
   wire [GROUPS*NUM-1:0] group_part;
   wire [GROUPS*SLOT_W-1:0] group_turn;
+
+  // table clear after reset
+  reg table_init;
 
   // pick stage
   reg [GROUPS-1:0] group_pending_q;
@@ -91,7 +98,8 @@ module cvy_egr_decmerge (
   // merge and count stages
   reg merge_valid_s4;
   reg [CELL_IDX_W-1:0] merge_handle_s4;
-  reg [GROUPS*NUM-1:0] merge_part_s4;
+  reg [SETS*NUM-1:0] set_part;
+  reg [SETS*NUM-1:0] merge_part_s4;
   reg [NUM-1:0] merge_bits_s4;
   reg count_valid_s5;
   reg [CELL_IDX_W-1:0] count_handle_s5;
@@ -209,6 +217,17 @@ module cvy_egr_decmerge (
     end
   endgenerate
 
+  // The table has no asynchronous reset, to keep the reset net off its
+  // 81,920 flops. It is cleared at the edges while table_init is set, and the
+  // pick ignores it until then.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_init <= 1'b1;
+    end else begin
+      table_init <= 1'b0;
+    end
+  end
+
   // Pending table: one bit per egress and handle, set by the egress and
   // cleared when the row is read. An egress decrements a handle once, so a
   // bit is never set twice and the table cannot overflow.
@@ -221,19 +240,14 @@ module cvy_egr_decmerge (
       wire [SLOTS-1:0] clear;
       integer k;
 
-      assign clear = {SLOTS{read_valid_s3 & read_group_hot_s3[g]}} & read_hot_s3;
+      assign clear = {SLOTS{table_init}} |
+          ({SLOTS{read_valid_s3 & read_group_hot_s3[g]}} & read_hot_s3);
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          bits <= {GROUP_BITS{1'b0}};
-        end else begin
-          for (k = 0; k < NUM; k = k + 1) begin
-            if (read_group_hot_s3[g] || drop_group_hit[k*GROUPS+g] || done_group_hit[k*GROUPS+g]) begin
-              bits[k*SLOTS+:SLOTS] <= (bits[k*SLOTS+:SLOTS] & ~clear) |
-                  ({SLOTS{drop_group_hit[k*GROUPS+g]}} & drop_slot_hot[k*SLOTS+:SLOTS]) |
-                  ({SLOTS{done_group_hit[k*GROUPS+g]}} & done_slot_hot[k*SLOTS+:SLOTS]);
-            end
-          end
+      always @(posedge clk) begin
+        for (k = 0; k < NUM; k = k + 1) begin
+          bits[k*SLOTS+:SLOTS] <= (bits[k*SLOTS+:SLOTS] & ~clear) |
+              ({SLOTS{drop_group_hit[k*GROUPS+g]}} & drop_slot_hot[k*SLOTS+:SLOTS]) |
+              ({SLOTS{done_group_hit[k*GROUPS+g]}} & done_slot_hot[k*SLOTS+:SLOTS]);
         end
       end
 
@@ -289,10 +303,10 @@ module cvy_egr_decmerge (
       view_valid_s1 <= 1'b0;
       view_hot_s1 <= {GROUPS{1'b0}};
     end else begin
-      group_pending_q <= group_pending;
+      group_pending_q <= table_init ? {GROUPS{1'b0}} : group_pending;
       view_valid_s1 <= pick;
       group_above <= group_above_next;
-      group_above_pending_q <= group_pending & group_above_next;
+      group_above_pending_q <= table_init ? {GROUPS{1'b0}} : (group_pending & group_above_next);
       if (pick) begin
         view_hot_s1 <= pick_hot;
       end
@@ -363,14 +377,14 @@ module cvy_egr_decmerge (
     if (!rst_n) begin
       merge_valid_s4  <= 1'b0;
       merge_handle_s4 <= {CELL_IDX_W{1'b0}};
-      merge_part_s4   <= {(GROUPS * NUM) {1'b0}};
+      merge_part_s4   <= {(SETS * NUM) {1'b0}};
       count_valid_s5  <= 1'b0;
       count_handle_s5 <= {CELL_IDX_W{1'b0}};
       count_bits_s5   <= {NUM{1'b0}};
     end else begin
       merge_valid_s4  <= read_valid_s3;
       merge_handle_s4 <= {read_group_s3, read_slot_s3};
-      merge_part_s4   <= group_part;
+      merge_part_s4   <= set_part;
       count_valid_s5  <= merge_valid_s4;
       count_handle_s5 <= merge_handle_s4;
       count_bits_s5   <= merge_bits_s4;
@@ -378,8 +392,15 @@ module cvy_egr_decmerge (
   end
 
   always @* begin
-    merge_bits_s4 = {NUM{1'b0}};
+    set_part = {(SETS * NUM) {1'b0}};
     for (i = 0; i < GROUPS; i = i + 1) begin
+      set_part[(i>>SET_W)*NUM+:NUM] = set_part[(i>>SET_W)*NUM+:NUM] | group_part[i*NUM+:NUM];
+    end
+  end
+
+  always @* begin
+    merge_bits_s4 = {NUM{1'b0}};
+    for (i = 0; i < SETS; i = i + 1) begin
       merge_bits_s4 = merge_bits_s4 | merge_part_s4[i*NUM+:NUM];
     end
   end

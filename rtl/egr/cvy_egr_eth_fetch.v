@@ -129,6 +129,8 @@ module cvy_egr_eth_fetch (
   reg [CELL_RES_W-1:0] cell_res;
   reg [CELL_RES_W-1:0] cell_out;
   reg [DESC_RES_W-1:0] desc_res;
+  reg desc_room;
+  reg issue_state;
 
   wire tf_dropped;
   wire [COUNT_W-1:0] tf_count;
@@ -148,6 +150,8 @@ module cvy_egr_eth_fetch (
   wire desc_hs;
   wire walk_hs;
   wire chain_done;
+  wire [DESC_RES_W-1:0] desc_res_up;
+  wire [DESC_RES_W-1:0] desc_res_down;
 
   assign tf_dropped = tf_data[TF_W-1];
   assign tf_payload = tf_data[RING_W+COUNT_W+:LEN_W];
@@ -183,8 +187,10 @@ module cvy_egr_eth_fetch (
   assign ring_rd_addr = ring_ptr[RING_W-1:0];
   assign ring_rd_ptr = ring_ptr;
 
-  // per PDU: descriptor request, header entry and handle
-  assign pdu_issue = (state == ST_PDU_ISSUE) && !pdu_full && !hnd_full && (desc_res != DESC_LIMIT);
+  // Per PDU: descriptor request, header entry and handle. The request goes
+  // through the shared arbiter and its grant comes back in the same cycle,
+  // so the issue state and the descriptor room are kept as flags of their own.
+  assign pdu_issue = issue_state && !pdu_full && !hnd_full && desc_room;
   assign desc_req_valid = pdu_issue;
   assign desc_req_handle = rec_handle;
   assign desc_hs = desc_req_valid && desc_req_ready;
@@ -192,6 +198,9 @@ module cvy_egr_eth_fetch (
   assign pdu_data = {rec_id, rec_ide, rec_len};
   assign hnd_push = desc_hs || start_eth;
   assign hnd_data = start_eth ? job_handle : rec_handle;
+
+  assign desc_res_up = desc_pop ? desc_res : desc_res + 1'b1;
+  assign desc_res_down = desc_pop ? desc_res - 1'b1 : desc_res;
 
   // cell chain
   assign cell_issue = (state == ST_CELL) && (cell_res != CELL_LIMIT);
@@ -217,13 +226,16 @@ module cvy_egr_eth_fetch (
       cell_res <= {CELL_RES_W{1'b0}};
       cell_out <= {CELL_RES_W{1'b0}};
       desc_res <= {DESC_RES_W{1'b0}};
+      desc_room <= 1'b1;
+      issue_state <= 1'b0;
     end else begin
       cell_res <= cell_res + {{(CELL_RES_W - 1) {1'b0}}, rd_hs} -
           {{(CELL_RES_W - 1) {1'b0}}, cell_pop};
       cell_out <= cell_out + {{(CELL_RES_W - 1) {1'b0}}, rd_hs} -
           {{(CELL_RES_W - 1) {1'b0}}, rd_rsp_valid};
-      desc_res <= desc_res + {{(DESC_RES_W - 1) {1'b0}}, desc_hs} -
-          {{(DESC_RES_W - 1) {1'b0}}, desc_pop};
+      desc_res <= desc_hs ? desc_res_up : desc_res_down;
+      desc_room <= desc_hs ? (desc_res_up != DESC_LIMIT) : (desc_res_down != DESC_LIMIT);
+      issue_state <= (state == ST_PDU_CAP) || (issue_state && !desc_hs);
 
       case (state)
         ST_IDLE: begin

@@ -16,6 +16,9 @@ module cvy_egr_eth_fetch_chk #(
     cell_res,
     cell_out,
     desc_res,
+    desc_room,
+    issue_state,
+    issue_state_ref,
     rd_rsp_valid,
     start_tunnel,
     tf_valid,
@@ -41,6 +44,9 @@ module cvy_egr_eth_fetch_chk #(
   input logic [CELL_RES_W-1:0] cell_res;
   input logic [CELL_RES_W-1:0] cell_out;
   input logic [DESC_RES_W-1:0] desc_res;
+  input logic desc_room;
+  input logic issue_state;
+  input logic issue_state_ref;
   input logic rd_rsp_valid;
   input logic start_tunnel;
   input logic tf_valid;
@@ -72,6 +78,13 @@ module cvy_egr_eth_fetch_chk #(
   a_desc_credit :
   assert property (@(posedge clk) disable iff (!rst_n) desc_res <= DESC_DEPTH);
 
+  // flags kept beside the state and the descriptor credit
+  a_issue_state :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_state == issue_state_ref);
+
+  a_desc_room :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_room == (desc_res != DESC_DEPTH));
+
   a_rsp_expected :
   assert property (@(posedge clk) disable iff (!rst_n) rd_rsp_valid |-> cell_out != 0);
 
@@ -98,6 +111,9 @@ bind cvy_egr_eth_fetch cvy_egr_eth_fetch_chk #(
     .cell_res(cell_res),
     .cell_out(cell_out),
     .desc_res(desc_res),
+    .desc_room(desc_room),
+    .issue_state(issue_state),
+    .issue_state_ref(state == ST_PDU_ISSUE),
     .rd_rsp_valid(rd_rsp_valid),
     .start_tunnel(start_tunnel),
     .tf_valid(tf_valid),

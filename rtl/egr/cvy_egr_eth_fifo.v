@@ -32,12 +32,12 @@ module cvy_egr_eth_fifo (
   reg read_s1;
   reg [1:0] out_count;
   reg [WIDTH-1:0] out_data0;
-  reg [WIDTH-1:0] out_data1;
 
   wire [WIDTH-1:0] ram_rd_data;
   wire ram_has_data;
   wire [1:0] out_after_pop;
   wire [1:0] out_settled;
+  wire head_room;
   wire read_s0;
 
   // storage
@@ -54,11 +54,17 @@ module cvy_egr_eth_fifo (
       .wr_data(push_data)
   );
 
-  // two-entry head so that a pop every cycle is sustained
+  // Two-entry head, so that a pop every cycle is sustained. The second entry
+  // stays in the read register of the RAM, which holds it until the next
+  // read, and that read is issued only once the second entry moves up.
+  // A read in flight arrives only while the head holds at most one entry, so
+  // the head never has more than two and a pop always makes room. The pop
+  // comes late from the consumer and is kept to the last gate of the read.
   assign ram_has_data = (wr_ptr != rd_ptr);
   assign out_after_pop = out_count - {1'b0, pop};
   assign out_settled = out_after_pop + {1'b0, read_s1};
-  assign read_s0 = ram_has_data && (out_settled <= 2'd1);
+  assign head_room = (out_count == 2'd0) || ((out_count == 2'd1) && !read_s1);
+  assign read_s0 = ram_has_data && (pop || head_room);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -81,15 +87,8 @@ module cvy_egr_eth_fifo (
   end
 
   always @(posedge clk) begin
-    if (pop) begin
-      out_data0 <= out_data1;
-    end
-    if (read_s1) begin
-      if (out_after_pop == 2'd0) begin
-        out_data0 <= ram_rd_data;
-      end else begin
-        out_data1 <= ram_rd_data;
-      end
+    if (pop || (read_s1 && (out_count == 2'd0))) begin
+      out_data0 <= ram_rd_data;
     end
   end
 

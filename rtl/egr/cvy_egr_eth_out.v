@@ -61,10 +61,14 @@ module cvy_egr_eth_out (
   // leaves the pacing logic when the spare entry is free.
   localparam OUT_W = BEAT_W + KEEP_W + 2;
 
+  localparam SIDE_W = KEEP_W + 2;
+
   reg head_valid;
-  reg [OUT_W-1:0] head_data;
+  reg [BEAT_W-1:0] head_beat;
+  reg [SIDE_W-1:0] head_side;
   reg spare_valid;
-  reg [OUT_W-1:0] spare_data;
+  reg [BEAT_W-1:0] spare_beat;
+  reg [SIDE_W-1:0] spare_side;
   wire head_free;
 
   wire [SPEED_W-1:0] speed;
@@ -139,19 +143,35 @@ module cvy_egr_eth_out (
   always @(posedge clk) begin
     if (head_free) begin
       if (spare_valid) begin
-        head_data <= spare_data;
+        head_beat <= spare_beat;
       end else if (handshake) begin
-        head_data <= src_data;
+        head_beat <= src_data[BEAT_W-1:0];
       end
     end else if (handshake) begin
-      spare_data <= src_data;
+      spare_beat <= src_data[BEAT_W-1:0];
+    end
+  end
+
+  // keep, last and user are reset, so they are known whenever tvalid is low
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_side  <= {SIDE_W{1'b0}};
+      spare_side <= {SIDE_W{1'b0}};
+    end else if (head_free) begin
+      if (spare_valid) begin
+        head_side <= spare_side;
+      end else if (handshake) begin
+        head_side <= src_data[BEAT_W+:SIDE_W];
+      end
+    end else if (handshake) begin
+      spare_side <= src_data[BEAT_W+:SIDE_W];
     end
   end
 
   assign tx_tvalid = head_valid;
-  assign tx_tdata  = head_data[BEAT_W-1:0];
-  assign tx_tkeep  = head_data[BEAT_W+:KEEP_W];
-  assign tx_tlast  = head_data[BEAT_W+KEEP_W];
-  assign tx_tuser  = head_data[BEAT_W+KEEP_W+1];
+  assign tx_tdata  = head_beat;
+  assign tx_tkeep  = head_side[0+:KEEP_W];
+  assign tx_tlast  = head_side[KEEP_W];
+  assign tx_tuser  = head_side[KEEP_W+1];
 
 endmodule
