@@ -58,32 +58,59 @@ module cvy_rel (
   end
 
   // Time stage. Keys are formed against now_ns, one cycle behind the port.
-  // The step is the time that the port has moved on since, taken from the
-  // four low bits and a compare of the others because a full subtraction
-  // from the port does not fit the cycle. A jump gives a step of zero.
+  // The step is the time that the port has moved on since, saturated at
+  // seven, and zero after a jump. A full subtraction from the port does not
+  // fit the cycle, so the step for every value of the four low bits is
+  // registered from the time of the previous cycle, and the port only
+  // selects it beside an equality compare of the other bits.
   localparam HIGH_W = DUE_W - 4;
+  localparam LOW_VALUES = 16;
 
   reg [DUE_W-1:0] now_ns;
   reg [HIGH_W-1:0] now_high_next;
   reg [EPOCH_W-1:0] now_epoch;
-  wire [4:0] low_since;
+  wire [LOW_VALUES*STEP_W-1:0] step_same;
+  wire [LOW_VALUES*STEP_W-1:0] step_carry;
   wire same_high;
   wire next_high;
-  reg [STEP_W-1:0] step_next;
+  wire [STEP_W-1:0] step_next;
 
-  assign low_since = {1'b0, time_ns[3:0]} - {1'b0, now_ns[3:0]};
+  genvar low;
+
+  generate
+    for (low = 0; low < LOW_VALUES; low = low + 1) begin : g_low
+      localparam [4:0] LOW_NS = low;
+      localparam [STEP_W-1:0] RESET_STEP = LOW_NS[3] ? {STEP_W{1'b1}} : LOW_NS[STEP_W-1:0];
+      wire [4:0] since;
+      wire [STEP_W-1:0] since_step;
+      reg [STEP_W-1:0] same_step;
+      reg [STEP_W-1:0] carry_step;
+
+      assign since = LOW_NS - {1'b0, time_ns[3:0]};
+      assign since_step = since[3] ? {STEP_W{1'b1}} : since[STEP_W-1:0];
+
+      // high bits unchanged, or one on after a carry out of the low bits
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          same_step  <= RESET_STEP;
+          carry_step <= {STEP_W{1'b1}};
+        end else begin
+          same_step  <= since[4] ? {STEP_W{1'b0}} : since_step;
+          carry_step <= since[4] ? since_step : {STEP_W{1'b1}};
+        end
+      end
+
+      assign step_same[low*STEP_W+:STEP_W]  = same_step;
+      assign step_carry[low*STEP_W+:STEP_W] = carry_step;
+    end
+  endgenerate
+
+  // Both compares hold only in the reset state, where the low bits of
+  // now_ns are zero and the table for unchanged high bits is the right one.
   assign same_high = (time_ns[DUE_W-1:4] == now_ns[DUE_W-1:4]);
   assign next_high = (time_ns[DUE_W-1:4] == now_high_next);
-
-  always @(*) begin
-    if ((same_high && !low_since[4]) || (next_high && low_since[4])) begin
-      step_next = low_since[3] ? {STEP_W{1'b1}} : low_since[STEP_W-1:0];
-    end else if (next_high) begin
-      step_next = {STEP_W{1'b1}};
-    end else begin
-      step_next = {STEP_W{1'b0}};
-    end
-  end
+  assign step_next = same_high ? step_same[time_ns[3:0]*STEP_W+:STEP_W] :
+      ({STEP_W{next_high}} & step_carry[time_ns[3:0]*STEP_W+:STEP_W]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
