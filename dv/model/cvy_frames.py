@@ -184,7 +184,9 @@ def parse_tunnel(payload, ip_header_ok=True):
     """Splits a tunnel payload that runs to the frame's end. A failed frame
     counts one drop for every PDU whose header passed the checks (a PDU whose
     data runs past the end included), and one drop when no PDU did (a bad
-    count, a bad IPv4 checksum, or a failure in the first header)."""
+    count, a bad IPv4 checksum, or a failure in the first header). pdus
+    holds every PDU whose header passed, since each forms a key; one whose
+    data runs past the end keeps the bytes that are there."""
     if len(payload) < 1:
         return TunnelParse(False, drops=1, error="empty payload", kind="empty")
     count = payload[0]
@@ -204,10 +206,10 @@ def parse_tunnel(payload, ip_header_ok=True):
         if not valid_length(length, fdf):
             return TunnelParse(False, pdus, max(1, index), "PDU %d length %d" % (index, length), "length")
         end = position + TUN_PDU_HDR + length
-        if end > len(payload):
-            return TunnelParse(False, pdus, index + 1, "PDU %d runs past the end" % index, "truncated data")
         pdus.append(Pdu(bus, word >> 31, word & ((1 << 29) - 1), fdf, (flags >> 1) & 1,
                         (flags >> 2) & 1, stamp, bytes(payload[position + TUN_PDU_HDR:end])))
+        if end > len(payload):
+            return TunnelParse(False, pdus, index + 1, "PDU %d runs past the end" % index, "truncated data")
         position = end
     return TunnelParse(True, pdus, 0)
 

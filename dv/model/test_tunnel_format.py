@@ -102,6 +102,8 @@ def test_format_failures():
     if len(pdus[-1].data):
         result = parse_tunnel(truncated)
         assert not result.ok and result.drops == 4
+        # the cut PDU passed its header, so it forms a key like the others
+        assert [pdu.ident for pdu in result.pdus] == [pdu.ident for pdu in pdus]
     short_header = bytes([2]) + pdus[0].encode() + bytes(10)
     assert parse_tunnel(short_header).drops == 1
     result = parse_tunnel(good, ip_header_ok=False)
