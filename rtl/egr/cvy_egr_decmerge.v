@@ -112,7 +112,8 @@ module cvy_egr_decmerge (
   reg [OUT_PTR_W-1:0] out_wr_ptr;
   reg [OUT_PTR_W-1:0] out_rd_ptr;
   reg [OUT_USED_W-1:0] out_used;
-  wire [OUT_USED_W-1:0] in_flight;
+  reg [OUT_USED_W-1:0] reserved;
+  wire [OUT_USED_W-1:0] reserved_less;
   wire room;
   wire out_push;
   wire out_pop;
@@ -280,11 +281,22 @@ module cvy_egr_decmerge (
     end
   endgenerate
 
-  // credits for every stage and the output queue
-  assign in_flight = {{(OUT_USED_W - 1) {1'b0}}, view_valid_s1} +
-      {{(OUT_USED_W - 1) {1'b0}}, find_valid_s2} + {{(OUT_USED_W - 1) {1'b0}}, read_valid_s3} +
-      {{(OUT_USED_W - 1) {1'b0}}, merge_valid_s4} + {{(OUT_USED_W - 1) {1'b0}}, count_valid_s5};
-  assign room = (out_used + in_flight) < OUT_FULL;
+  // Credits for every stage and the output queue are counted in one
+  // register, to keep the sum of the stage flags off the pick. An entry
+  // gives its credit back when the find stage finds no row, when its row is
+  // empty and when the queue pops it.
+  assign reserved_less = reserved - {{(OUT_USED_W - 1) {1'b0}}, (find_valid_s2 && !(|find_free))} -
+      {{(OUT_USED_W - 1) {1'b0}}, (count_valid_s5 && (count_bits_s5 == {NUM{1'b0}}))} -
+      {{(OUT_USED_W - 1) {1'b0}}, out_pop};
+  assign room = (reserved < OUT_FULL);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserved <= {OUT_USED_W{1'b0}};
+    end else begin
+      reserved <= reserved_less + {{(OUT_USED_W - 1) {1'b0}}, pick};
+    end
+  end
 
   // Pick: round robin over groups with pending rows. The mask follows the
   // pick a cycle late to keep it off the arbiter's path, so a group is often

@@ -28,6 +28,8 @@ module cvy_egr_decmerge_chk #(
     out_fifo_count,
     out_rd_ptr,
     out_used,
+    reserved,
+    reserved_ref,
     out_valid,
     out_ready,
     out_handle,
@@ -57,6 +59,8 @@ module cvy_egr_decmerge_chk #(
   input logic [OUT_DEPTH*PORT_W-1:0] out_fifo_count;
   input logic [OUT_PTR_W-1:0] out_rd_ptr;
   input logic [OUT_USED_W-1:0] out_used;
+  input logic [OUT_USED_W-1:0] reserved;
+  input logic [OUT_USED_W-1:0] reserved_ref;
   input logic out_valid;
   input logic out_ready;
   input logic [CELL_IDX_W-1:0] out_handle;
@@ -172,6 +176,10 @@ module cvy_egr_decmerge_chk #(
   a_used_range :
   assert property (out_used <= OUT_DEPTH);
 
+  // credit register against the stage flags and the queue
+  a_reserved :
+  assert property (reserved == reserved_ref && reserved <= OUT_DEPTH);
+
   a_out_count_range :
   assert property (out_valid |-> out_count >= 1 && out_count <= NUM)
   else $error("decrement of handle %0d by %0d", $sampled(out_handle), $sampled(out_count));
@@ -232,6 +240,9 @@ bind cvy_egr_decmerge cvy_egr_decmerge_chk #(
     .out_fifo_count(out_fifo_count),
     .out_rd_ptr(out_rd_ptr),
     .out_used(out_used),
+    .reserved(reserved),
+    .reserved_ref(out_used + view_valid_s1 + find_valid_s2 + read_valid_s3 + merge_valid_s4 +
+        count_valid_s5),
     .out_valid(out_valid),
     .out_ready(out_ready),
     .out_handle(out_handle),

@@ -120,6 +120,7 @@ module cvy_egr_eth_fetch (
   output wire [CELL_IDX_W-1:0] walk_handle;
 
   reg [ST_W-1:0] state;
+  reg idle;
   reg [CELL_IDX_W-1:0] cur;
   reg [NCELL_W-1:0] ncell;
   reg in_tunnel;
@@ -165,11 +166,12 @@ module cvy_egr_eth_fetch (
   assign eth_len_up = {1'b0, job_len} + CELL_ROUND;
   assign unused_len_bits = ^{eth_len_up[LEN_W], eth_len_up[4:0]};
 
-  // frame starts: dropped tunnel frames are drained first
-  assign start_walk = (state == ST_IDLE) && tf_valid && tf_dropped;
-  assign start_eth = (state == ST_IDLE) && !start_walk && job_valid && !job_tunnel &&
+  // Frame starts: dropped tunnel frames are drained first. The idle state is
+  // kept as a flag of its own because it gates the tunnel-frame pop.
+  assign start_walk = idle && tf_valid && tf_dropped;
+  assign start_eth = idle && !start_walk && job_valid && !job_tunnel &&
       !frame_full && !ndec_full && !hnd_full;
-  assign start_tunnel = (state == ST_IDLE) && !start_walk && job_valid && job_tunnel &&
+  assign start_tunnel = idle && !start_walk && job_valid && job_tunnel &&
       tf_valid && !frame_full && !ndec_full;
 
   assign job_ready = start_eth || start_tunnel;
@@ -217,6 +219,7 @@ module cvy_egr_eth_fetch (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= ST_IDLE;
+      idle <= 1'b1;
       cur <= {CELL_IDX_W{1'b0}};
       ncell <= {NCELL_W{1'b0}};
       in_tunnel <= 1'b0;
@@ -242,15 +245,18 @@ module cvy_egr_eth_fetch (
           if (start_walk) begin
             left  <= tf_count;
             state <= ST_WALK_RD;
+            idle  <= 1'b0;
           end else if (start_eth) begin
             cur <= job_handle;
             ncell <= eth_len_up[5+:NCELL_W];
             in_tunnel <= 1'b0;
             state <= ST_CELL;
+            idle <= 1'b0;
           end else if (start_tunnel) begin
             left <= tf_count;
             in_tunnel <= 1'b1;
             state <= ST_PDU_RD;
+            idle <= 1'b0;
           end
         end
 
@@ -273,6 +279,7 @@ module cvy_egr_eth_fetch (
               state <= ST_CELL;
             end else if (left == {{(COUNT_W - 1) {1'b0}}, 1'b1}) begin
               state <= ST_IDLE;
+              idle  <= 1'b1;
             end else begin
               state <= ST_PDU_RD;
             end
@@ -288,6 +295,7 @@ module cvy_egr_eth_fetch (
               state <= ST_PDU_RD;
             end else begin
               state <= ST_IDLE;
+              idle  <= 1'b1;
             end
           end
         end
@@ -315,6 +323,7 @@ module cvy_egr_eth_fetch (
             left <= left - 1'b1;
             if (left == {{(COUNT_W - 1) {1'b0}}, 1'b1}) begin
               state <= ST_IDLE;
+              idle  <= 1'b1;
             end else begin
               state <= ST_WALK_RD;
             end
@@ -323,6 +332,7 @@ module cvy_egr_eth_fetch (
 
         default: begin
           state <= ST_IDLE;
+          idle  <= 1'b1;
         end
       endcase
     end

@@ -19,6 +19,8 @@ module cvy_egr_eth_fetch_chk #(
     desc_room,
     issue_state,
     issue_state_ref,
+    idle,
+    idle_ref,
     rd_rsp_valid,
     start_tunnel,
     tf_valid,
@@ -47,6 +49,8 @@ module cvy_egr_eth_fetch_chk #(
   input logic desc_room;
   input logic issue_state;
   input logic issue_state_ref;
+  input logic idle;
+  input logic idle_ref;
   input logic rd_rsp_valid;
   input logic start_tunnel;
   input logic tf_valid;
@@ -82,6 +86,9 @@ module cvy_egr_eth_fetch_chk #(
   a_issue_state :
   assert property (@(posedge clk) disable iff (!rst_n) issue_state == issue_state_ref);
 
+  a_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) idle == idle_ref);
+
   a_desc_room :
   assert property (@(posedge clk) disable iff (!rst_n) desc_room == (desc_res != DESC_DEPTH));
 
@@ -114,6 +121,8 @@ bind cvy_egr_eth_fetch cvy_egr_eth_fetch_chk #(
     .desc_room(desc_room),
     .issue_state(issue_state),
     .issue_state_ref(state == ST_PDU_ISSUE),
+    .idle(idle),
+    .idle_ref(state == ST_IDLE),
     .rd_rsp_valid(rd_rsp_valid),
     .start_tunnel(start_tunnel),
     .tf_valid(tf_valid),

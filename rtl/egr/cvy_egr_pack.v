@@ -74,6 +74,7 @@ module cvy_egr_pack (
   reg [RING_W-1:0] start;
   reg [COUNT_W-1:0] count;
   reg [LEN_W:0] room_etype;
+  reg [LEN_W:0] room_udp;
   reg [ELAPSED_W-1:0] first_time;
   reg [1:0] age;
   reg [RING_W:0] wr_ptr;
@@ -93,21 +94,21 @@ module cvy_egr_pack (
   wire [LEN_W-1:0] pdu_bytes;
   wire [LEN_W-1:0] payload;
   wire [LEN_W:0] pdu_bytes_ext;
-  wire [LEN_W:0] room_udp;
   wire [LEN_W:0] pdu_len_ext;
   wire fits_etype;
   wire fits_udp;
   wire fits;
   wire full_now;
+  wire close_any;
   wire expired;
   wire close;
   wire append;
-  wire start_new;
   wire [RING_W:0] wr_ptr_next;
   wire [RING_W:0] ring_used;
   wire ring_room;
   wire [TF_CNT_W:0] tf_held;
-  wire tf_room;
+  wire tf_room_open;
+  wire tf_room_close;
   wire accept;
   wire take;
   wire [ELAPSED_W-1:0] first_inv;
@@ -126,15 +127,16 @@ module cvy_egr_pack (
 
   // The room left for PDU data (limit - payload - header) is kept in place
   // of the payload, so a new PDU is fitted by a short compare. It goes
-  // negative when not even a header fits.
+  // negative when not even a header fits. The room under UDP is kept as a
+  // register of its own to keep its subtract off the admission path.
   assign payload = ROOM_ETYPE[LEN_W-1:0] - room_etype[LEN_W-1:0];
-  assign room_udp = room_etype - UDP_BYTES;
   assign fits_etype = !room_etype[LEN_W] && (pdu_len_ext <= room_etype);
   assign fits_udp = !room_udp[LEN_W] && (pdu_len_ext <= room_udp);
-  assign fits = cfg_pack_en && (count != MAX_PDUS) && (udp_s1 ? fits_udp : fits_etype);
+  assign fits = udp_s1 ? fits_udp : fits_etype;
 
   // no further PDU can join, so the frame goes now
   assign full_now = (count == MAX_PDUS) || (udp_s1 ? room_udp[LEN_W] : room_etype[LEN_W]);
+  assign close_any = !cfg_pack_en || expired || time_step || full_now;
 
   // Only the sign of time - first - flush is formed, after one carry-save
   // step, because a 33-bit subtract and compare do not fit a stage. The
@@ -154,17 +156,21 @@ module cvy_egr_pack (
   assign due_diff = due_sum + due_carry + 1'b1;
   assign expired = expired_s2 && (age == 2'd2);
 
-  assign close = open && (!cfg_pack_en || expired || time_step || full_now || (pdu_valid && !fits));
+  assign close = open && (close_any || (pdu_valid && !fits));
   assign append = pdu_valid && open && !close;
-  assign start_new = pdu_valid && !append;
 
   // room in the ring and in the closed-frame queue
   assign wr_ptr_next = wr_ptr + 1'b1;
   assign ring_used = wr_ptr - ring_rd_ptr;
   assign ring_room = (ring_used != RING_FULL);
   assign tf_held = {1'b0, tf_count} + {{TF_CNT_W{1'b0}}, tf_push};
-  assign tf_room = close ? (tf_held + 1'b1 < {1'b0, TF_FULL}) : (tf_held < {1'b0, TF_FULL});
-  assign accept = ring_room && (append || (start_new && tf_room));
+  assign tf_room_open = (tf_held < {1'b0, TF_FULL});
+  assign tf_room_close = (tf_held + 1'b1 < {1'b0, TF_FULL});
+
+  // Admission is written out per case, so the fit compare meets only the
+  // last gates. An open frame that the PDU joins needs no queue room, one
+  // that closes needs room for itself and the new frame.
+  assign accept = ring_room && (open ? (tf_room_close || (!close_any && fits)) : tf_room_open);
   assign take = pdu_valid && accept;
   assign pdu_drop = pdu_valid && !accept;
 
@@ -178,6 +184,7 @@ module cvy_egr_pack (
       start <= {RING_W{1'b0}};
       count <= {COUNT_W{1'b0}};
       room_etype <= ROOM_ETYPE;
+      room_udp <= ROOM_ETYPE - UDP_BYTES;
       udp_s1 <= 1'b0;
       first_time <= {ELAPSED_W{1'b0}};
       age <= 2'd0;
@@ -209,11 +216,13 @@ module cvy_egr_pack (
       if (take && append) begin
         count <= count + 1'b1;
         room_etype <= room_etype - pdu_bytes_ext;
+        room_udp <= room_udp - pdu_bytes_ext;
       end else if (take) begin
         open <= 1'b1;
         start <= wr_ptr[RING_W-1:0];
         count <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
         room_etype <= ROOM_ETYPE - FIRST_BYTES - pdu_len_ext;
+        room_udp <= ROOM_ETYPE - UDP_BYTES - FIRST_BYTES - pdu_len_ext;
         age <= 2'd0;
       end else if (close) begin
         open <= 1'b0;

@@ -21,7 +21,9 @@ module cvy_egr_pack_chk #(
     tf_push,
     pdu_valid,
     pdu_drop,
-    ring_wr_en
+    ring_wr_en,
+    room_etype,
+    room_udp
 );
 
   `include "cvy_defs.vh"
@@ -32,12 +34,15 @@ module cvy_egr_pack_chk #(
   localparam IP_UDP_BYTES = 28;
   localparam [LEN_W-1:0] LIMIT_ETYPE = TUN_MAX_PAYLOAD;
   localparam [LEN_W-1:0] LIMIT_UDP = TUN_MAX_PAYLOAD - IP_UDP_BYTES;
+  localparam [LEN_W:0] UDP_BYTES = IP_UDP_BYTES;
 
   input logic clk;
   input logic rst_n;
   input logic [ELAPSED_W-1:0] time_low;
   input logic [31:0] cfg_flush_ns;
   input logic take;
+  input logic [LEN_W:0] room_etype;
+  input logic [LEN_W:0] room_udp;
   input logic append;
   input logic [1:0] age;
   input logic expired;
@@ -87,6 +92,10 @@ module cvy_egr_pack_chk #(
 
   a_drop_only_pdu :
   assert property (@(posedge clk) disable iff (!rst_n) pdu_drop |-> pdu_valid);
+
+  // room under UDP kept beside the room under the EtherType
+  a_room_udp :
+  assert property (@(posedge clk) disable iff (!rst_n) room_udp == room_etype - UDP_BYTES);
 
   // every PDU is either written to the ring or dropped
   a_taken_written :
@@ -145,5 +154,7 @@ bind cvy_egr_pack cvy_egr_pack_chk #(
     .tf_push(tf_push),
     .pdu_valid(pdu_valid),
     .pdu_drop(pdu_drop),
-    .ring_wr_en(ring_wr_en)
+    .ring_wr_en(ring_wr_en),
+    .room_etype(room_etype),
+    .room_udp(room_udp)
 );
