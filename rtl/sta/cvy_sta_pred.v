@@ -139,6 +139,9 @@ module cvy_sta_pred (
   reg [IDX_W-1:0] trigger_idx_q;
   reg [STATE_IDX_W-1:0] trigger_route_q;
   reg [DEPTH-1:0] mark;
+  reg [DEPTH-1:0] key_hit;
+  reg [DEPTH-1:0] cand_hit;
+  reg [DEPTH-1:0] cand_drop;
   wire [PTR_W-1:0] granted;
   wire [IDX_W-1:0] head_idx;
   wire head_ahead;
@@ -562,16 +565,12 @@ module cvy_sta_pred (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live <= {DEPTH{1'b0}};
-      cand_have <= {DEPTH{1'b0}};
-      cand_ok <= {DEPTH{1'b0}};
       wait_flag <= {DEPTH{1'b0}};
       stale <= {DEPTH{1'b0}};
     end else begin
       stale <= stale | mark;
-      cand_have <= cand_have & ~mark;
       if (key_valid) begin
         live[wr_ptr[IDX_W-1:0]] <= 1'b0;
-        cand_have[wr_ptr[IDX_W-1:0]] <= 1'b0;
         wait_flag[wr_ptr[IDX_W-1:0]] <= 1'b0;
         stale[wr_ptr[IDX_W-1:0]] <= 1'b0;
       end
@@ -582,23 +581,49 @@ module cvy_sta_pred (
       if (result_valid) begin
         wait_flag[result_entry[IDX_W-1:0]] <= 1'b0;
       end
-
-      // the late candidate of a stale entry is not used
-      if (cand_valid) begin
-        cand_have[cand_idx] <= !stale[cand_idx] && !mark[cand_idx];
-        cand_ok[cand_idx]   <= cand_use;
-      end
-
       if (replay_valid) begin
-        cand_have[replay_idx] <= 1'b0;
         wait_flag[replay_idx] <= 1'b1;
         stale[replay_idx] <= 1'b0;
       end
       if (take) begin
         live[target_idx] <= 1'b1;
-        cand_have[target_idx] <= 1'b0;
         wait_flag[target_idx] <= 1'b1;
         stale[target_idx] <= 1'b0;
+      end
+    end
+  end
+
+  // The candidate flags are decoded per entry, with each entry's own stale
+  // and mark bits. The candidate and take inputs arrive late from the ports,
+  // so they select last instead of addressing a read of the flags.
+  always @(*) begin
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+      key_hit[entry] = key_valid && (wr_ptr[IDX_W-1:0] == entry[IDX_W-1:0]);
+      cand_hit[entry] = cand_valid && (cand_idx == entry[IDX_W-1:0]);
+      cand_drop[entry] = (replay_valid && (replay_idx == entry[IDX_W-1:0])) ||
+          (take && (target_idx == entry[IDX_W-1:0]));
+    end
+  end
+
+  // the late candidate of a stale entry is not used
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_have <= {DEPTH{1'b0}};
+      cand_ok   <= {DEPTH{1'b0}};
+    end else begin
+      for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+        if (cand_drop[entry]) begin
+          cand_have[entry] <= 1'b0;
+        end else if (cand_hit[entry]) begin
+          cand_have[entry] <= !stale[entry] && !mark[entry];
+        end else if (key_hit[entry]) begin
+          cand_have[entry] <= 1'b0;
+        end else begin
+          cand_have[entry] <= cand_have[entry] && !mark[entry];
+        end
+        if (cand_hit[entry]) begin
+          cand_ok[entry] <= cand_use;
+        end
       end
     end
   end
