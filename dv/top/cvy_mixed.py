@@ -734,18 +734,8 @@ class MixedBench:
             errors += self.watch.errors[:20]
         totals = self.counts.totals()
         totals.update(sent)
-        errors += reader.errors
-        for name, total in totals.items():
-            got = reader.sums.get(name, 0)
-            if got != total:
-                errors.append("%s: reads sum to %d, expected %d" % (name, got, total))
-        for index in reader.indices:
-            certain = self.counts.route.get(index, [0, 0])
-            either = self.counts.route_either.get(index, [0, 0])
-            got = reader.route_sums.get(index, [0, 0])
-            if got[0] != certain[0] + either[0] or not certain[1] <= got[1] <= certain[1] + either[1]:
-                errors.append("route %d: reads sum to %s, expected %s plus up to %s drops (%s)"
-                              % (index, got, certain, either, self._route_story(index, outcomes)))
+        errors += reader.compare(totals, self.counts.route, self.counts.route_either,
+                                 lambda index: self._route_story(index, outcomes))
         for index in sorted(self.states):
             errors += await self.check_state(index)
         if errors:

@@ -118,6 +118,25 @@ class Reader:
         self.mid_traffic = 0
         self.errors = []
 
+    def compare(self, totals, route, route_either, story=None):
+        """Errors of the reads against expected totals and route counts. A
+        route's uncertain drops may be counted or not."""
+        errors = list(self.errors)
+        for name, total in totals.items():
+            got = self.sums.get(name, 0)
+            if got != total:
+                errors.append("%s: reads sum to %d, expected %d" % (name, got, total))
+        for index in self.indices:
+            certain = route.get(index, [0, 0])
+            either = route_either.get(index, [0, 0])
+            got = self.route_sums.get(index, [0, 0])
+            if got[0] != certain[0] + either[0] or not certain[1] <= got[1] <= certain[1] + either[1]:
+                text = "route %d: reads sum to %s, expected %s plus up to %s drops" % (index, got, certain, either)
+                if story:
+                    text += " (%s)" % story(index)
+                errors.append(text)
+        return errors
+
     async def wait_idle(self, limit=2000):
         for _ in range(limit):
             data, _ = await self.env.access(False, REG_CNT_STATUS)
@@ -198,17 +217,7 @@ async def test_counters(dut):
     errors = await env.check_traffic()
     totals = expected.totals()
     totals.update(sent)
-    errors += reader.errors
-    for name, total in totals.items():
-        got = reader.sums.get(name, 0)
-        if got != total:
-            errors.append("%s: reads sum to %d, expected %d" % (name, got, total))
-    for index in reader.indices:
-        certain = expected.route.get(index, [0, 0])
-        either = expected.route_either.get(index, [0, 0])
-        got = reader.route_sums.get(index, [0, 0])
-        if got[0] != certain[0] + either[0] or not certain[1] <= got[1] <= certain[1] + either[1]:
-            errors.append("route %d: reads sum to %s, expected %s plus up to %s drops" % (index, got, certain, either))
+    errors += reader.compare(totals, expected.route, expected.route_either)
     # the traffic must have reached every kind of counter
     for kind in ("rx_frames", "rx_bytes", "tx_frames", "tx_bytes"):
         if not any(totals[kind, port] for port in range(NUM_PORT)):
