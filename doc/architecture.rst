@@ -330,7 +330,9 @@ once, and the handle is not stored again before that decrement has reached
 the buffer, so a bit is never set twice. The table thus takes every
 decrement when it occurs and cannot overflow under any load, however far
 apart the destinations see the same frame. No destination waits for the
-decrement port.
+decrement port. The table flops have no reset. A flag that is set by reset
+clears every row at the clock edges during and just after reset, and the
+drain ignores the table until it is clear.
 
 A drain reads the row of one handle per cycle, clears it in the same cycle
 and sends the handle with the number of bits set as its count. Every

@@ -150,10 +150,10 @@ Latest figures
 Taken with ``make synth`` on 6 threads, on the RTL of this release. Figures
 move between runs, because synthesis trades spare time for area until a
 path only just meets, and because nets of high fan-out are timed before
-any repair. The run before, on the same RTL of every unit but the register
-unit and the release hold FIFO, met the clock in the order and state unit
-(+102.8 ps) and missed it in the egress (-85.8 ps) and the register unit
-(-133.4 ps, since fixed).
+any repair. The run before, on the same RTL of the ingress and the MAC
+unit, met the clock in both (+64.2 ps and +119.4 ps) and missed it in the
+order and state unit (-431.9 ps, on the read of the reorder queues from the
+commit stage's shared entry register, since given a copy per queue).
 
 .. list-table:: Design
    :header-rows: 1
@@ -161,21 +161,23 @@ unit and the release hold FIFO, met the clock in the order and state unit
    * - figure
      - value
    * - cells
-     - 1,577,474
+     - 1,562,227
    * - registers
-     - 378,216
+     - 374,314
    * - cell and macro area
-     - 537,255 um\ :sup:`2`
+     - 524,842 um\ :sup:`2`
    * - macros
      - 760: 452 ``fakeregfile_128x64``, 89 ``fakeregfile_32x46``,
        180 ``fakeregfile_64x64``, 22 ``fakeram7_2048x39``,
        16 ``fakeram7_256x256``, 1 ``fakeram7_128x64``
    * - run time
-     - 1,141 s
+     - 953 s
+   * - peak memory
+     - 7,967 MB
    * - worst setup slack
-     - -431.9 ps
+     - -175.0 ps
    * - total negative slack
-     - -78233.3 ps
+     - -1,695.6 ps
 
 .. list-table:: Setup slack per unit
    :header-rows: 1
@@ -188,67 +190,67 @@ unit and the release hold FIFO, met the clock in the order and state unit
      - worst slack (ps)
      - total negative slack (ps)
    * - ``u_ing``
-     - 94,444
+     - 96,456
      - 24,990
      - 28,516
-     - 0
-     - 64.2
-     - 0.0
+     - 66
+     - -31.8
+     - -383.4
    * - ``u_buf``
-     - 11,370
+     - 11,464
      - 2,460
      - 15,458
      - 0
-     - 183.9
+     - 208.3
      - 0.0
    * - ``u_lkp``
-     - 71,718
+     - 70,531
      - 17,945
      - 18,857
      - 0
-     - 246.5
+     - 405.6
      - 0.0
    * - ``u_sta``
-     - 364,675
-     - 95,250
-     - 108,638
-     - 435
-     - -431.9
-     - -78232.4
+     - 364,569
+     - 95,308
+     - 108,696
+     - 0
+     - 56.1
+     - 0.0
    * - ``u_mac``
-     - 113,761
+     - 121,598
      - 18,605
      - 20,230
-     - 0
-     - 119.4
-     - 0.0
+     - 22
+     - -175.0
+     - -1,305.4
    * - ``u_rel``
-     - 216,384
-     - 44,843
-     - 65,366
+     - 204,226
+     - 44,150
+     - 64,673
      - 0
-     - 46.0
+     - 108.5
      - 0.0
    * - ``u_egr``
-     - 652,289
-     - 160,619
-     - 161,878
-     - 0
-     - 43.6
-     - 0.0
+     - 639,542
+     - 157,352
+     - 158,610
+     - 1
+     - -7.0
+     - -7.0
    * - ``u_csr``
-     - 52,435
+     - 53,425
      - 13,481
      - 13,877
      - 0
-     - 7.1
+     - 210.3
      - 0.0
    * - output and input ports
      -
      -
      - 2,019
      - 0
-     - 641.3
+     - 697.9
      - 0.0
 
 The cell counts of the units do not add up to the total, because the reset
@@ -267,21 +269,33 @@ Names are relative to the unit, and ``[*]`` stands for any index.
      - levels
      - endpoints
      - path
-   * - -431.9
-     - 13
-     - 112
-     - ``u_sta/u_cmt.entry_s1[*] -> u_sta/g_roq[*].u_roq.u_pdu_ram.g_array.rd_data_q[*]``
-   * - -177.6
+   * - -175.0
      - 12
-     - 300
-     - ``u_sta/u_cmt.entry_s1[*] -> u_sta/g_roq[*].u_roq.u_start_ram.g_array.rd_data_q[*]``
-   * - -21.7
-     - 9
-     - 23
-     - ``u_sta/g_roq[*].u_roq.head[*] -> u_sta/g_roq[*].u_pred.eligible_vec[*]``
+     - 7
+     - ``u_mac/u_slot.key_s8[*] -> u_mac/u_aes.g_round[*].u_round.sub_s1[*]``
+   * - -95.5
+     - 16
+     - 15
+     - ``u_mac/u_slot.op_s8[*] -> u_mac/u_aes.g_round[*].u_round.sub_s1[*]``
+   * - -31.8
+     - 11
+     - 64
+     - ``can_rx_valid[*] -> u_ing/u_can.hdr_stamp[*]``
+   * - -9.0
+     - 11
+     - 2
+     - ``can_rx_valid[*] -> u_ing/u_can.hdr_flags[*]``
+   * - -7.0
+     - 13
+     - 1
+     - ``u_egr/u_dec_merge.read_valid_s3 -> u_egr/u_dec_merge.view_hot_s1[*]``
 
-The entry register of the commit stage addresses the read mux of every
-reorder queue. A copy of it per queue is the intended fix.
+The MAC and ingress RTL of these paths is the same as in the run before,
+which met the clock in both units, and the MAC unit's own layout meets the
+clock at the slow corner with 203.6 ps to spare (see Layout). The key and
+operation registers of the slot feed the first AES round's S-boxes, whose
+inputs have a high fan-out that the timing report estimates before any
+repair.
 
 Unit runs
 ---------
@@ -336,3 +350,114 @@ The counts of a record queue take the late push as a select between two
 sums. In the full design, before that change, the path from the record
 stage of an Ethernet port (``u_rec.beat_index_s7``) to the count of its
 queue had the least slack of the ingress, 15.8 ps.
+
+Layout
+------
+
+``make pnr`` takes each unit through floorplan, placement, clock tree,
+routing and the final reports of the OpenROAD flow scripts on the asap7
+platform, with the unit as its own top and its netlist from the synthesis
+recipe above. The design has no size parameters, and every unit but the
+buffer is past 40,000 cells, so layout goes unit by unit, all from one
+flow configuration (``pnr/config.mk``) and one SDC (``pnr/cvy_pnr.sdc``).
+``make pnr UNIT=csr`` lays out one unit in ``build/pnr/csr/``, and
+``make pnr`` every unit in turn. Layout is not part of ``make ci``. A unit
+whose synthesis misses the clock is not laid out.
+
+.. list-table:: Layout settings
+   :header-rows: 1
+
+   * - setting
+     - value
+   * - corners
+     - slow (``WC``) and fast (``BC``) cell libraries, the macros' one
+       Liberty view at both
+   * - clock
+     - 1,667 ps
+   * - port delays
+     - max 500.1 ps and min 0 on every input and output, as in synthesis
+   * - floorplan
+     - 40 % core utilization, aspect ratio 1, 2 um core margin, the
+       platform's macro halo and power grid
+   * - reset
+     - ``rst_n`` of a unit comes from the reset synchronizer of the top, so
+       it is timed as data, recovery and removal included
+
+The minimum port delay of 0 makes each unit cover its own clock-tree latency
+with hold buffers behind its inputs. Most cells that layout adds are these
+buffers.
+
+The platform's RAM views put M4 power rails 0.048 um from the macro edge,
+next to the signal pins, and start the ``fakeram7`` blockage at the edge
+itself. Wires into those pins then break the M4 end-of-line rule, and the
+router was left with about 6,000 violations in the buffer after four
+iterations. ``pnr/macro_lef.py`` therefore writes a copy of each RAM view
+for the run, with those rails and the blockage moved 0.1 um inside both
+edges, as the register-file views already have it. Pins, size and
+function of the macros are unchanged.
+
+``pnr/check_pnr.py`` passes a unit only if the flow ended without error,
+every net is routed, the router reports no violation, and the worst setup
+and hold slack are at least zero at both corners. A missing report or a line
+it cannot read fails the unit. The routed netlist,
+``build/pnr/<unit>/results/asap7/<unit>/base/6_final.v``, is proved equal to
+the RTL with ``make equiv UNIT=<unit> EQ_NETLIST=<routed netlist>``.
+
+.. list-table:: Units laid out with ``make pnr`` (cells without fill and
+   tap cells, slack in ps)
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - macros
+     - utilization
+     - routed, violations
+     - setup WC / BC
+     - hold WC / BC
+     - routed netlist equal to RTL
+   * - ``cvy_buf``
+     - 29,976
+     - 83
+     - 41 %
+     - every net, 0
+     - 189.4 / 730.1
+     - 53.3 / 12.5
+     - proved
+   * - ``cvy_csr``
+     - 74,187
+     - 6
+     - 48 %
+     - every net, 0
+     - 200.0 / 717.7
+     - 41.4 / 12.8
+     - proved
+   * - ``cvy_lkp``
+     - 85,557
+     - 20
+     - 41 %
+     - every net, 0
+     - 321.4 / 766.9
+     - 44.2 / 20.7
+     - proved
+   * - ``cvy_ing``
+     - 126,298
+     - 65
+     - 45 %
+     - every net, 0
+     - 41.3 / 379.4
+     - 52.1 / 6.7
+     - proved
+   * - ``cvy_mac``
+     - 129,489
+     - 28
+     - 44 %
+     - every net, 0
+     - 203.6 / 702.6
+     - 46.7 / 8.2
+     - proved
+
+The release, order and state and egress units have not been laid out to
+the end. Their own synthesis runs of the final RTL give +5.1 ps (release),
++55.8 ps (order and state) and -0.4 ps (egress, from ``u_out.reset_beat``
+to the reset sideband register of an Ethernet output), so ``make pnr``
+stops before the layout of the egress.

@@ -82,6 +82,15 @@ Make targets
    * - ``make model``
      - the protocol models (not part of ``ci``)
      - ``build/model/``
+   * - ``make gls``
+     - the netlist of ``make synth`` (or ``GLS_NETLIST``) with the cell
+       models, from unknown values: ``dv/gls/test_reset_x.py`` and
+       ``test_routing.test_ethertype_not_tunnel`` (not part of ``ci``)
+     - ``build/gls/<run>/``
+   * - ``make equiv [UNIT=<unit>]``
+     - equivalence of each unit's synthesized netlist, or of
+       ``EQ_NETLIST``, with its RTL (not part of ``ci``)
+     - ``build/equiv/<unit>/``
    * - ``make venv``
      - creates or completes ``.venv`` with the pinned Python packages
      -
@@ -814,3 +823,33 @@ Not proved
   outcome.
 - The concurrent assertions of the bound checkers are not part of any
   proof; they run in simulation only.
+
+Gate-level simulation
+---------------------
+
+``make gls`` runs the netlist of ``make synth`` with the platform's cell
+models and the RAM models of ``dv/models``, from unknown values in every
+register and memory. The bound checkers are left out, because the signals
+they name are gone from the netlist. Two runs make up the target:
+
+- ``test_reset_x`` holds ``rst_n`` low for eight clock edges with idle
+  inputs and then checks, in every cycle until 300 cycles after
+  ``INIT_DONE`` is read, that every control output is 0 or 1: ``irq``,
+  ``apb_pready``, ``apb_pslverr``, the receive readies, the transmit valids,
+  ``can_tx_last``, ``can_tx_error``, and the Ethernet ``tkeep``, ``tlast``
+  and ``tuser``. Data outputs may be unknown while their valid is low, and
+  ``apb_prdata`` outside the last cycle of a read. It also reads
+  ``STATUS`` until ``INIT_DONE`` and checks the busy bits on the way.
+- ``test_routing.test_ethertype_not_tunnel``, the top-level test as it is,
+  with its expected values from the model.
+
+The full-design netlist of 1.56 million cells did not fit this machine's
+memory in the simulator: both runs were stopped by the system after 135 s
+and 983 s, at 10 GB and over 12 GB, before simulated time began. The runs
+that were made put one unit's netlist among the RTL of the others. With the
+register unit's netlist, ``test_ethertype_not_tunnel`` passed and
+``test_reset_x`` found the Ethernet ``tkeep``, ``tlast`` and ``tuser``
+unknown for three cycles after reset, because the egress output register
+was not reset. Those bits are now reset, and ``test_reset_x`` passes on
+the RTL of the whole design (``make run-gls-reset_x GLS_NETLIST=rtl/cvy_top.f``).
+It was not run again on a netlist.
