@@ -27,5 +27,9 @@ export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 
+# Hold is repaired with 10 ps to spare, because routing after the repair
+# left the release unit 0.1 ps short at the fast corner with no margin.
+export HOLD_SLACK_MARGIN = 10
+
 # worst slack per corner, for pnr/check_pnr.py
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)/corner_slack.tcl
