@@ -455,9 +455,32 @@ the RTL with ``make equiv UNIT=<unit> EQ_NETLIST=<routed netlist>``.
      - 203.6 / 702.6
      - 46.7 / 8.2
      - proved
+   * - ``cvy_rel``
+     - 340,361
+     - 368
+     - 43 %
+     - every net, 0
+     - 139.2 / 692.7
+     - 50.1 / 8.5
+     - not checked
 
-The release, order and state and egress units have not been laid out to
-the end. Their own synthesis runs of the final RTL give +5.1 ps (release),
-+55.8 ps (order and state) and -0.4 ps (egress, from ``u_out.reset_beat``
-to the reset sideband register of an Ethernet output), so ``make pnr``
-stops before the layout of the egress.
+The order and state unit (583,674 cells, 202 macros, 47 % utilization,
+2,219 s) is routed with no router violation and meets hold at both corners
+(17.3 ps slow, 3.3 ps fast) and setup at the fast corner (630.7 ps), but
+misses setup at the slow corner by 37.4 ps. The failing paths start at
+input ports (``mac_req_room``) and pass a chain of about 300 ps of hold
+buffers before their logic. Those buffers are there because the SDC gives
+every input a minimum delay of 0 while the unit's own clock tree is about
+300 ps deep. A neighbour's register sees the same tree, so the minimum
+input delay should carry that latency. The SDC has not been changed for it.
+
+The release unit first missed hold at the fast corner by 0.1 ps, because
+hold repair worked to a margin of 0 and routing then moved the path. The
+configuration now repairs hold to a margin of 10 ps
+(``HOLD_SLACK_MARGIN``), and the release unit passes with it (see the
+table). The five units before it were laid out with a margin of 0.
+
+The egress is not laid out. Its own synthesis run gives -0.4 ps (from
+``u_out.reset_beat`` to the reset sideband register of an Ethernet output),
+so ``make pnr`` stops before its layout. The routed netlist of the order
+and state unit was not checked for equivalence.
