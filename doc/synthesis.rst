@@ -462,7 +462,7 @@ the RTL with ``make equiv UNIT=<unit> EQ_NETLIST=<routed netlist>``.
      - every net, 0
      - 139.2 / 692.7
      - 50.1 / 8.5
-     - not checked
+     - proved
 
 The order and state unit (583,674 cells, 202 macros, 47 % utilization,
 2,219 s) is routed with no router violation and meets hold at both corners
