@@ -77,10 +77,6 @@ module cvy_egr_eth (
   localparam COST_W = 16;
   localparam BEAT_FIFO_W = BEAT_W + KEEP_W + 2;
   localparam BEAT_CNT_W = $clog2(BEAT_DEPTH) + 1;
-  localparam PDU_CNT_W = $clog2(DESC_DEPTH) + 1;
-  localparam [PDU_CNT_W-1:0] PDU_LAST = DESC_DEPTH - 1;
-  localparam HND_CNT_W = $clog2(HND_DEPTH) + 1;
-  localparam [HND_CNT_W-1:0] HND_LAST = HND_DEPTH - 1;
   localparam [BEAT_CNT_W-1:0] BEAT_STOP = BEAT_DEPTH - 1;
 
   input wire clk;
@@ -184,25 +180,13 @@ module cvy_egr_eth (
   wire frame_pop;
   wire pdu_push;
   wire [PDU_W-1:0] pdu_push_data;
-  reg pdu_push_s1;
-  reg [PDU_W-1:0] pdu_push_data_s1;
-  reg [PDU_CNT_W-1:0] pdu_used;
-  reg pdu_full;
-  wire [PDU_CNT_W-1:0] pdu_used_up;
-  wire [PDU_CNT_W-1:0] pdu_used_down;
-  wire pdu_at_last;
+  wire pdu_full;
   wire pdu_valid;
   wire [PDU_W-1:0] pdu_data;
   wire pdu_pop;
   wire hnd_push;
   wire [CELL_IDX_W-1:0] hnd_push_data;
-  reg hnd_push_s1;
-  reg [CELL_IDX_W-1:0] hnd_push_data_s1;
-  reg [HND_CNT_W-1:0] hnd_used;
-  reg hnd_full;
-  wire [HND_CNT_W-1:0] hnd_used_up;
-  wire [HND_CNT_W-1:0] hnd_used_down;
-  wire hnd_at_last;
+  wire hnd_full;
   wire hnd_valid;
   wire [CELL_IDX_W-1:0] hnd_data;
   wire hnd_pop;
@@ -259,10 +243,6 @@ module cvy_egr_eth (
   wire [$clog2(DESC_DEPTH):0] unused_desc_fifo_count;
   wire unused_desc_fifo_full;
   wire [$clog2(FRAME_DEPTH):0] unused_frame_fifo_count;
-  wire [$clog2(DESC_DEPTH):0] unused_pdu_fifo_count;
-  wire unused_pdu_fifo_full;
-  wire [$clog2(HND_DEPTH):0] unused_hnd_fifo_count;
-  wire unused_hnd_fifo_full;
   wire [$clog2(NDEC_DEPTH):0] unused_ndec_fifo_count;
   wire [$clog2(COST_DEPTH):0] unused_cost_fifo_count;
   wire unused_cost_fifo_full;
@@ -480,80 +460,33 @@ module cvy_egr_eth (
       .full(frame_full)
   );
 
-  // The PDU and handle FIFOs are written a cycle after the push, which comes
-  // late from the descriptor arbiter. Their fill counts are kept on this side
-  // of the register, so the fetch sees the full flags it would see without it.
-  assign pdu_used_up   = pdu_pop ? pdu_used : pdu_used + 1'b1;
-  assign pdu_used_down = pdu_pop ? pdu_used - 1'b1 : pdu_used;
-  assign pdu_at_last   = (pdu_used == PDU_LAST);
-  assign hnd_used_up   = hnd_pop ? hnd_used : hnd_used + 1'b1;
-  assign hnd_used_down = hnd_pop ? hnd_used - 1'b1 : hnd_used;
-  assign hnd_at_last   = (hnd_used == HND_LAST);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pdu_push_s1 <= 1'b0;
-      pdu_used <= {PDU_CNT_W{1'b0}};
-      pdu_full <= 1'b0;
-    end else begin
-      pdu_push_s1 <= pdu_push;
-      pdu_used <= pdu_push ? pdu_used_up : pdu_used_down;
-      pdu_full <= pdu_push ? (pdu_pop ? pdu_full : pdu_at_last) : (pdu_full && !pdu_pop);
-    end
-  end
-
-  always @(posedge clk) begin
-    if (pdu_push) begin
-      pdu_push_data_s1 <= pdu_push_data;
-    end
-  end
-
-  cvy_egr_eth_fifo #(
+  // PDU and handle FIFOs
+  cvy_egr_eth_late_fifo #(
       .DEPTH(DESC_DEPTH),
       .WIDTH(PDU_W)
   ) u_pdu_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .push(pdu_push_s1),
-      .push_data(pdu_push_data_s1),
+      .push(pdu_push),
+      .push_data(pdu_push_data),
       .pop(pdu_pop),
       .head_valid(pdu_valid),
       .head_data(pdu_data),
-      .count(unused_pdu_fifo_count),
-      .full(unused_pdu_fifo_full)
+      .full(pdu_full)
   );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hnd_push_s1 <= 1'b0;
-      hnd_used <= {HND_CNT_W{1'b0}};
-      hnd_full <= 1'b0;
-    end else begin
-      hnd_push_s1 <= hnd_push;
-      hnd_used <= hnd_push ? hnd_used_up : hnd_used_down;
-      hnd_full <= hnd_push ? (hnd_pop ? hnd_full : hnd_at_last) : (hnd_full && !hnd_pop);
-    end
-  end
-
-  always @(posedge clk) begin
-    if (hnd_push) begin
-      hnd_push_data_s1 <= hnd_push_data;
-    end
-  end
-
-  cvy_egr_eth_fifo #(
+  cvy_egr_eth_late_fifo #(
       .DEPTH(HND_DEPTH),
       .WIDTH(CELL_IDX_W)
   ) u_hnd_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .push(hnd_push_s1),
-      .push_data(hnd_push_data_s1),
+      .push(hnd_push),
+      .push_data(hnd_push_data),
       .pop(hnd_pop),
       .head_valid(hnd_valid),
       .head_data(hnd_data),
-      .count(unused_hnd_fifo_count),
-      .full(unused_hnd_fifo_full)
+      .full(hnd_full)
   );
 
   cvy_egr_eth_fifo #(

@@ -3,6 +3,7 @@ rtl/egr/cvy_egr_can_tx.v
 rtl/egr/cvy_egr_can_dec.v
 rtl/egr/cvy_egr_can.v
 rtl/egr/cvy_egr_eth_fifo.v
+rtl/egr/cvy_egr_eth_late_fifo.v
 rtl/egr/cvy_egr_eth_queue.v
 rtl/egr/cvy_egr_pack.v
 rtl/egr/cvy_egr_eth_fetch.v
