@@ -1,7 +1,7 @@
 # prep_sent_len holds its reset value until the first load, so the proof
 # starts from the reset state of the whole unit
 [gold]
-read_verilog -I {gold}/rtl/include {gold}/rtl/lib/cvy_ram_tp.v {gold}/rtl/egr/cvy_egr_pack.v {gold}/rtl/egr/cvy_egr_eth_fifo.v {gold}/rtl/egr/cvy_egr_eth_queue.v {gold}/rtl/egr/cvy_egr_eth_fetch.v {gold}/rtl/egr/cvy_egr_eth_prep.v {gold}/rtl/egr/cvy_egr_eth_chunk.v {gold}/rtl/egr/cvy_egr_eth_align.v {gold}/rtl/egr/cvy_egr_eth_out.v {gold}/rtl/egr/cvy_egr_eth_dec.v {gold}/rtl/egr/cvy_egr_eth.v
+read_verilog -I {gold}/rtl/include {gold}/rtl/lib/cvy_ram_tp.v {gold}/rtl/egr/cvy_egr_pack.v {gold}/rtl/egr/cvy_egr_eth_fifo.v {gold}/rtl/egr/cvy_egr_eth_late_fifo.v {gold}/rtl/egr/cvy_egr_eth_queue.v {gold}/rtl/egr/cvy_egr_eth_fetch.v {gold}/rtl/egr/cvy_egr_eth_prep.v {gold}/rtl/egr/cvy_egr_eth_chunk.v {gold}/rtl/egr/cvy_egr_eth_align.v {gold}/rtl/egr/cvy_egr_eth_out.v {gold}/rtl/egr/cvy_egr_eth_dec.v {gold}/rtl/egr/cvy_egr_eth.v
 hierarchy -check -top cvy_egr_eth
 prep -top cvy_egr_eth
 sim -clock clk -resetn rst_n -rstlen 1 -n 1 -w
@@ -11,7 +11,7 @@ memory_map
 opt_clean
 
 [gate]
-read_verilog -I {gold}/rtl/include {gold}/rtl/lib/cvy_ram_tp.v {gold}/rtl/egr/cvy_egr_pack.v {gold}/rtl/egr/cvy_egr_eth_fifo.v {gold}/rtl/egr/cvy_egr_eth_queue.v {gold}/rtl/egr/cvy_egr_eth_fetch.v {gate}/rtl/egr/cvy_egr_eth_prep.v {gold}/rtl/egr/cvy_egr_eth_chunk.v {gold}/rtl/egr/cvy_egr_eth_align.v {gold}/rtl/egr/cvy_egr_eth_out.v {gold}/rtl/egr/cvy_egr_eth_dec.v {gold}/rtl/egr/cvy_egr_eth.v
+read_verilog -I {gold}/rtl/include {gold}/rtl/lib/cvy_ram_tp.v {gold}/rtl/egr/cvy_egr_pack.v {gold}/rtl/egr/cvy_egr_eth_fifo.v {gold}/rtl/egr/cvy_egr_eth_late_fifo.v {gold}/rtl/egr/cvy_egr_eth_queue.v {gold}/rtl/egr/cvy_egr_eth_fetch.v {gate}/rtl/egr/cvy_egr_eth_prep.v {gold}/rtl/egr/cvy_egr_eth_chunk.v {gold}/rtl/egr/cvy_egr_eth_align.v {gold}/rtl/egr/cvy_egr_eth_out.v {gold}/rtl/egr/cvy_egr_eth_dec.v {gold}/rtl/egr/cvy_egr_eth.v
 hierarchy -check -top cvy_egr_eth
 prep -top cvy_egr_eth
 sim -clock clk -resetn rst_n -rstlen 1 -n 1 -w
