@@ -551,7 +551,7 @@ module cvy_mac (
   wire [FRESH_W-1:0] info_ref_s2;
   wire info_complete_s2;
   wire aes_in_valid;
-  wire [BLOCK_W-1:0] aes_in_block;
+  wire [BLOCK_W-1:0] aes_in_state;
   wire [BLOCK_W-1:0] aes_in_key;
   wire [AES_TAG_W-1:0] aes_in_tag;
   wire aes_out_valid;
@@ -597,9 +597,8 @@ module cvy_mac (
       .lane_key_s7(lane_key_s7),
       .load_key(key_value),
       .chain_block(aes_out_block),
-      .chain_load(aes_out_valid & aes_out_tag[LANE_W+1]),
       .aes_in_valid(aes_in_valid),
-      .aes_in_block(aes_in_block),
+      .aes_in_state(aes_in_state),
       .aes_in_key(aes_in_key),
       .aes_in_tag(aes_in_tag),
       .res_wr_en(res_wr_en),
@@ -613,7 +612,7 @@ module cvy_mac (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(aes_in_valid),
-      .in_block(aes_in_block),
+      .in_state(aes_in_state),
       .in_key(aes_in_key),
       .in_tag(aes_in_tag),
       .out_valid(aes_out_valid),

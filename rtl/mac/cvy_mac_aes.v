@@ -2,7 +2,7 @@ module cvy_mac_aes (
     clk,
     rst_n,
     in_valid,
-    in_block,
+    in_state,
     in_key,
     in_tag,
     out_valid,
@@ -18,7 +18,7 @@ module cvy_mac_aes (
   input wire clk;
   input wire rst_n;
   input wire in_valid;
-  input wire [BLOCK_W-1:0] in_block;
+  input wire [BLOCK_W-1:0] in_state;
   input wire [BLOCK_W-1:0] in_key;
   input wire [TAG_W-1:0] in_tag;
   output wire out_valid;
@@ -31,13 +31,14 @@ module cvy_mac_aes (
   wire [BLOCK_W-1:0] round_key[0:NUM_ROUND];
   wire [TAG_W-1:0] round_tag[0:NUM_ROUND];
 
-  // initial add round key, ahead of the first sub bytes
+  genvar r;
+
+  // The first round key is added by the caller in its own register stage, so
+  // the key and operation selects stay off the first S-boxes.
+  assign round_state[0] = in_state;
   assign round_valid[0] = in_valid;
-  assign round_state[0] = in_block ^ in_key;
   assign round_key[0]   = in_key;
   assign round_tag[0]   = in_tag;
-
-  genvar r;
 
   generate
     for (r = 1; r <= NUM_ROUND; r = r + 1) begin : g_round

@@ -349,8 +349,8 @@ module cvy_mac_cand (
     cand_up_c5     <= {cand_up_upper_c4, cand_up_lower_c4[HALF_W-1:0]};
   end
 
-  // c5: a candidate at or below the reference moves up one period; lower
-  // half of its distance
+  // c5: a candidate at or below the reference moves up one period; its
+  // distance by halves, the upper half for either carry
   reg valid_c6;
   reg [LANE_W-1:0] lane_c6;
   reg [TAG_W-1:0] tag_c6;
@@ -359,7 +359,8 @@ module cvy_mac_cand (
   reg not_above_c6;
   reg [FRESH_W-1:0] cand_c6;
   reg [FRESH_W-1:0] cand_up_c6;
-  reg [HALF_W:0] period_upper_c6;
+  reg [HALF_W:0] delta_up_upper0_c6;
+  reg [HALF_W:0] delta_up_upper1_c6;
   reg [DIFF_W-1:0] delta_c6;
   reg [HALF_W:0] delta_up_lower_c6;
 
@@ -379,12 +380,13 @@ module cvy_mac_cand (
     not_above_c6 <= delta_c5[DIFF_W-1] | (delta_c5 == {DIFF_W{1'b0}});
     cand_c6 <= {ref_high_c5, cand_low_c5};
     cand_up_c6 <= {cand_up_c5[WINDOW_W] ? ref_high_up_c5 : ref_high_c5, cand_up_c5[WINDOW_W-1:0]};
-    period_upper_c6 <= period_c5[DIFF_W-1:HALF_W];
+    delta_up_upper0_c6 <= delta_c5[DIFF_W-1:HALF_W] + period_c5[DIFF_W-1:HALF_W];
+    delta_up_upper1_c6 <= delta_c5[DIFF_W-1:HALF_W] + period_c5[DIFF_W-1:HALF_W] + 1'b1;
     delta_c6 <= delta_c5;
     delta_up_lower_c6 <= {1'b0, delta_c5[HALF_W-1:0]} + {1'b0, period_c5[HALF_W-1:0]};
   end
 
-  // c6: upper half of the distance, full freshness value
+  // c6: upper half of the distance by the carry, full freshness value
   wire [HALF_W:0] delta_up_upper_c6;
   reg valid_c7;
   reg [LANE_W-1:0] lane_c7;
@@ -394,8 +396,7 @@ module cvy_mac_cand (
   reg [FRESH_W-1:0] fresh_c7;
   reg [DIFF_W-1:0] diff_c7;
 
-  assign delta_up_upper_c6 = delta_c6[DIFF_W-1:HALF_W] + period_upper_c6 +
-      {{HALF_W{1'b0}}, delta_up_lower_c6[HALF_W]};
+  assign delta_up_upper_c6 = delta_up_lower_c6[HALF_W] ? delta_up_upper1_c6 : delta_up_upper0_c6;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

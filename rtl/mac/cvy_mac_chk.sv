@@ -100,6 +100,20 @@ module cvy_mac_chk (
     end
   end
 
+  // key loads issued over the last turn of the calendar
+  logic load_issue;
+  logic [NUM_LANE-1:0] load_history;
+
+  assign load_issue = aes_in_valid && aes_in_tag[LANE_W+1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_history <= '0;
+    end else begin
+      load_history <= {load_history[NUM_LANE-2:0], load_issue};
+    end
+  end
+
   // Requests and candidates outstanding, by channel and tag. A replay can
   // share its tag with a request still in flight, so these are counts.
   logic [ 1:0] req_count [REQ_SPAN];
@@ -225,6 +239,12 @@ module cvy_mac_chk (
     $error(
         "continuation block of lane %0d without its chain value", $sampled(aes_in_tag[LANE_W-1:0])
     );
+
+  // The slot keeps one chain value for a key load, so a second load must
+  // wait until the result of the first is out.
+  a_load_alone :
+  assert property (load_issue |-> load_history == '0)
+  else $error("key load while another key load is in the cipher");
 
   // candidates: one per request, before or with its result
   a_req_count :

@@ -22,9 +22,8 @@ module cvy_mac_slot (
     lane_key_s7,
     load_key,
     chain_block,
-    chain_load,
     aes_in_valid,
-    aes_in_block,
+    aes_in_state,
     aes_in_key,
     aes_in_tag,
     res_wr_en,
@@ -45,6 +44,9 @@ module cvy_mac_slot (
   localparam POS_W = 6;
   localparam AES_TAG_W = LANE_W + 2;
   localparam RES_W = TAG_W + 1 + REASON_W + MAC_LEN_W + BLOCK_W + 2 * FRESH_W + 1;
+  localparam NUM_BYTES = BLOCK_W / 8;
+  localparam CIPHER_LATENCY = 20;
+  localparam LOAD_AGE_W = CIPHER_LATENCY - 1;
 
   input wire clk;
   input wire rst_n;
@@ -69,9 +71,8 @@ module cvy_mac_slot (
   input wire [2*BLOCK_W-1:0] lane_key_s7;
   input wire [BLOCK_W-1:0] load_key;
   input wire [BLOCK_W-1:0] chain_block;
-  input wire chain_load;
   output wire aes_in_valid;
-  output wire [BLOCK_W-1:0] aes_in_block;
+  output wire [BLOCK_W-1:0] aes_in_state;
   output wire [BLOCK_W-1:0] aes_in_key;
   output wire [AES_TAG_W-1:0] aes_in_tag;
   output wire res_wr_en;
@@ -108,7 +109,6 @@ module cvy_mac_slot (
   reg [BLK_IDX_W-1:0] block_s5;
   reg [BLK_IDX_W-1:0] block_s6;
   reg [BLK_IDX_W-1:0] block_s7;
-  reg [BLK_IDX_W-1:0] block_s8;
 
   reg last_s2;
   reg last_s3;
@@ -159,7 +159,6 @@ module cvy_mac_slot (
     block_s5 <= block_s4;
     block_s6 <= block_s5;
     block_s7 <= block_s6;
-    block_s8 <= block_s7;
     last_s2  <= last_s1;
     last_s3  <= last_s2;
     last_s4  <= last_s3;
@@ -364,12 +363,21 @@ module cvy_mac_slot (
     zero_byte_s7    <= zero_byte_s6;
   end
 
-  // s7: message block with the last-block subkey
+  // s7: message block with the last-block subkey and the first round key
   wire [BLOCK_W-1:0] merged_s7;
   wire [BLOCK_W-1:0] subkey1_s7;
   wire [BLOCK_W-1:0] subkey_s7;
-  reg [BLOCK_W-1:0] pre_block_s8;
+  wire [BLOCK_W-1:0] key_s7;
+  wire [BLOCK_W-1:0] text_s7;
+  wire chain_s7;
+  wire load_due_s7;
+  reg [LOAD_AGE_W-1:0] load_age;
+  reg [BLOCK_W-1:0] held_block;
+  reg [BLOCK_W-1:0] state_s8;
   reg [BLOCK_W-1:0] key_s8;
+  // One chain enable for each byte. The copies carry keep, or synthesis
+  // joins them into one register that drives all 128 bits.
+  (* keep *) reg [NUM_BYTES-1:0] chain_s8;
   reg window_ok_s8;
   reg [FRESH_W-1:0] fresh_s8;
 
@@ -381,34 +389,52 @@ module cvy_mac_slot (
     end
   endgenerate
 
-  assign subkey1_s7 = lane_key_s7[BLOCK_W-1:0];
-  assign subkey_s7  = complete_s7 ? subkey1_s7 : double(subkey1_s7);
+  // key loads issued at s8, the oldest returns from the cipher in the next cycle
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_age <= {LOAD_AGE_W{1'b0}};
+    end else begin
+      load_age <= {load_age[LOAD_AGE_W-2:0], op_s8 == OP_LOAD};
+    end
+  end
 
+  assign load_due_s7 = load_age[LOAD_AGE_W-1];
+  assign chain_s7 = (op_s7 == OP_BLOCK) & (block_s7 != {BLK_IDX_W{1'b0}});
+  assign subkey1_s7 = lane_key_s7[BLOCK_W-1:0];
+  assign subkey_s7 = complete_s7 ? subkey1_s7 : double(subkey1_s7);
+  assign key_s7 = (op_s7 == OP_LOAD) ? load_key : lane_key_s7[2*BLOCK_W-1:BLOCK_W];
+
+  // The chain value that a key load put aside is added here, a cycle early.
+  // It stays put until then because one key load at most is in the cipher.
+  assign text_s7 = merged_s7 ^ (last_s7 ? subkey_s7 : {BLOCK_W{1'b0}}) ^
+      ((chain_s7 & load_due_s7) ? held_block : {BLOCK_W{1'b0}});
+
+  // The first sub bytes of the cipher see these registers and the chain
+  // value alone, so the operation and the key stay off that input.
   always @(posedge clk) begin
-    pre_block_s8 <= merged_s7 ^ (last_s7 ? subkey_s7 : {BLOCK_W{1'b0}});
-    key_s8       <= (op_s7 == OP_LOAD) ? load_key : lane_key_s7[2*BLOCK_W-1:BLOCK_W];
+    state_s8     <= (op_s7 == OP_BLOCK) ? (text_s7 ^ key_s7) : key_s7;
+    key_s8       <= key_s7;
+    chain_s8     <= {NUM_BYTES{chain_s7 & ~load_due_s7}};
     window_ok_s8 <= window_ok_s7;
     fresh_s8     <= fresh_s7;
   end
 
   // s8: issue, chained on the lane's previous result
-  wire first_s8;
-  wire [BLOCK_W-1:0] chain_s8;
-  reg [BLOCK_W-1:0] held_block;
-
   // A key load takes a lane's slot, so the result that returns for that lane
-  // is kept here and chained one turn later, when the load's result is out.
+  // is kept here for its next turn, when the load's result is out.
   always @(posedge clk) begin
     if (op_s8 == OP_LOAD) begin
       held_block <= chain_block;
     end
   end
 
-  assign chain_s8 = chain_load ? held_block : chain_block;
-  assign first_s8 = (block_s8 == {BLK_IDX_W{1'b0}});
+  generate
+    for (b = 0; b < NUM_BYTES; b = b + 1) begin : g_chain
+      assign aes_in_state[8*b+:8] = state_s8[8*b+:8] ^ (chain_s8[b] ? chain_block[8*b+:8] : 8'h00);
+    end
+  endgenerate
+
   assign aes_in_valid = (op_s8 != OP_IDLE);
-  assign aes_in_block = (op_s8 == OP_BLOCK) ? (pre_block_s8 ^ (first_s8 ? {BLOCK_W{1'b0}} : chain_s8)) :
-      {BLOCK_W{1'b0}};
   assign aes_in_key = key_s8;
   assign aes_in_tag = {
     op_s8 == OP_LOAD, ((op_s8 == OP_BLOCK) & last_s8) | (op_s8 == OP_ERROR), lane_s8

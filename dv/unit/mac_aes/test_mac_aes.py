@@ -83,13 +83,14 @@ class AesBench:
 
     def drive_idle(self):
         self.dut.in_valid.value = 0
-        self.dut.in_block.value = 0
+        self.dut.in_state.value = 0
         self.dut.in_key.value = 0
         self.dut.in_tag.value = 0
 
     def drive(self, block, key, tag):
         self.dut.in_valid.value = 1
-        self.dut.in_block.value = block
+        # the caller adds the first round key
+        self.dut.in_state.value = block ^ key
         self.dut.in_key.value = key
         self.dut.in_tag.value = tag
 
@@ -202,7 +203,7 @@ async def test_random_blocks(dut):
             else:
                 bench.drive_idle()
                 # the bus content of an idle cycle must not matter
-                dut.in_block.value = rng.getrandbits(128)
+                dut.in_state.value = rng.getrandbits(128)
                 dut.in_key.value = rng.getrandbits(128)
                 dut.in_tag.value = rng.getrandbits(bench.tag_w)
             scoreboard.check(await bench.step())
