@@ -188,6 +188,7 @@ module cvy_ing_can (
   reg [3:0] hdr_beats;
 
   wire [PLEN_W-1:0] in_len;
+  wire header_beat;
 
   assign in_len = dlc_length(in_dlc, in_flags[0]);
 
@@ -199,19 +200,24 @@ module cvy_ing_can (
     end
   end
 
+  // The beat registers load in every cycle of a frame, and the header
+  // registers until its first beat is taken. Both are read only for a beat
+  // that was taken, so can_rx_valid reaches none of them.
+  assign header_beat = active && (index == {INDEX_W{1'b0}});
+
   always @(posedge clk) begin
-    if (accept) begin
+    if (active) begin
       beat_data_c1  <= in_data;
       beat_last_c1  <= in_last;
       beat_index_c1 <= index;
       beat_stamp_c1 <= {epoch, time_ns};
-      if (index == {INDEX_W{1'b0}}) begin
-        hdr_key   <= {KEY_TYPE_CAN, 1'b0, bus, {BUS_W{1'b0}}, in_ide, in_id};
-        hdr_stamp <= {epoch, in_stamp};
-        hdr_flags <= in_flags;
-        hdr_len   <= in_len;
-        hdr_beats <= (in_len == 7'd0) ? 4'd1 : in_len[6:3] + {3'd0, (in_len[2:0] != 3'd0)};
-      end
+    end
+    if (header_beat) begin
+      hdr_key   <= {KEY_TYPE_CAN, 1'b0, bus, {BUS_W{1'b0}}, in_ide, in_id};
+      hdr_stamp <= {epoch, in_stamp};
+      hdr_flags <= in_flags;
+      hdr_len   <= in_len;
+      hdr_beats <= (in_len == 7'd0) ? 4'd1 : in_len[6:3] + {3'd0, (in_len[2:0] != 3'd0)};
     end
   end
 
