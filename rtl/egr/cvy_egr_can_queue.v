@@ -49,6 +49,7 @@ module cvy_egr_can_queue (
   reg in_valid_s2;
   reg [CAN_PRIO_W-1:0] in_prio_s2;
   reg [CELL_IDX_W-1:0] in_handle_s2;
+  reg [FLAG_BITS-1:0] in_flags_s2;
 
   wire [CANQ_DEPTH-1:0] le_s2;
   wire ins_s2;
@@ -87,6 +88,12 @@ module cvy_egr_can_queue (
     end
   endfunction
 
+  // The s2 entry's own flags are taken a cycle early, against the input
+  // port, so in_prio_s1 only reaches the compares of the queue entries.
+  always @(posedge clk) begin
+    in_flags_s2 <= half_compare(in_prio_s1, in_prio);
+  end
+
   // Entries at or below in_prio_s2, a run from the head. With nothing in s2
   // the run is forced to the whole queue, so only a pop moves entries and
   // in_valid_s2 is kept off the wide selects below.
@@ -102,7 +109,7 @@ module cvy_egr_can_queue (
   wire [CANQ_DEPTH+1:0] le_ext;
   wire [SLOT_BITS-1:0] new_slot;
 
-  assign new_slot = {half_compare(in_prio_s2, in_prio_s1), in_prio_s2, in_handle_s2};
+  assign new_slot = {in_flags_s2, in_prio_s2, in_handle_s2};
   assign le_ext   = {1'b0, le_s2, 1'b1};
 
   genvar g;

@@ -5,9 +5,12 @@ module cvy_egr_can_queue_chk (
     q_valid,
     q_prio,
     q_handle,
+    in_valid_s1,
+    in_prio_s1,
     in_valid_s2,
     in_prio_s2,
     in_handle_s2,
+    in_flags_s2,
     le_s2,
     ins_s2,
     drop_valid
@@ -15,15 +18,22 @@ module cvy_egr_can_queue_chk (
 
   `include "cvy_defs.vh"
 
+  localparam LOW_W = CAN_PRIO_W / 2;
+  localparam HIGH_W = CAN_PRIO_W - LOW_W;
+  localparam FLAG_BITS = 3;
+
   input logic clk;
   input logic rst_n;
   input logic pop;
   input logic [CANQ_DEPTH-1:0] q_valid;
   input logic [CANQ_DEPTH*CAN_PRIO_W-1:0] q_prio;
   input logic [CANQ_DEPTH*CELL_IDX_W-1:0] q_handle;
+  input logic in_valid_s1;
+  input logic [CAN_PRIO_W-1:0] in_prio_s1;
   input logic in_valid_s2;
   input logic [CAN_PRIO_W-1:0] in_prio_s2;
   input logic [CELL_IDX_W-1:0] in_handle_s2;
+  input logic [FLAG_BITS-1:0] in_flags_s2;
   input logic [CANQ_DEPTH-1:0] le_s2;
   input logic ins_s2;
   input logic drop_valid;
@@ -69,6 +79,14 @@ module cvy_egr_can_queue_chk (
   assert property (@(posedge clk) disable iff (!rst_n) in_valid_s2 |-> le_s2 == le_direct(
       q_valid, q_prio, in_prio_s2
   ));
+
+  // flags of the s2 entry, taken a cycle early, against the s1 entry
+  a_flags_s2 :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid_s2 && in_valid_s1 |-> in_flags_s2 == {
+      in_prio_s2[LOW_W+:HIGH_W] < in_prio_s1[LOW_W+:HIGH_W],
+      in_prio_s2[LOW_W+:HIGH_W] == in_prio_s1[LOW_W+:HIGH_W],
+      in_prio_s2[0+:LOW_W] <= in_prio_s1[0+:LOW_W]
+  });
 
   // no underflow, no overflow
   a_pop_nonempty :
@@ -148,9 +166,12 @@ bind cvy_egr_can_queue cvy_egr_can_queue_chk u_queue_chk (
     .q_valid(q_valid),
     .q_prio(q_prio),
     .q_handle(q_handle),
+    .in_valid_s1(in_valid_s1),
+    .in_prio_s1(in_prio_s1),
     .in_valid_s2(in_valid_s2),
     .in_prio_s2(in_prio_s2),
     .in_handle_s2(in_handle_s2),
+    .in_flags_s2(in_flags_s2),
     .le_s2(le_s2),
     .ins_s2(ins_s2),
     .drop_valid(drop_valid)

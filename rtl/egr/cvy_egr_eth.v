@@ -231,7 +231,8 @@ module cvy_egr_eth (
   wire beat_push_last;
   wire beat_push_first;
   wire [BEAT_CNT_W-1:0] beat_count;
-  wire beat_stop;
+  wire [BEAT_CNT_W-1:0] beat_count_next;
+  reg beat_stop;
   wire beat_valid;
   wire [BEAT_FIFO_W-1:0] beat_head;
   wire beat_pop;
@@ -603,8 +604,18 @@ module cvy_egr_eth (
       .beat_first(beat_push_first)
   );
 
-  // one beat may still be on its way into the FIFO
-  assign beat_stop = (beat_count >= BEAT_STOP);
+  // One beat may still be on its way into the FIFO. The stop flag is taken
+  // from the next fill count, so the chunk stage reads it from a register.
+  assign beat_count_next = beat_count + {{(BEAT_CNT_W - 1) {1'b0}}, beat_push} -
+      {{(BEAT_CNT_W - 1) {1'b0}}, beat_pop};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_stop <= 1'b0;
+    end else begin
+      beat_stop <= (beat_count_next >= BEAT_STOP);
+    end
+  end
 
   cvy_egr_eth_fifo #(
       .DEPTH(BEAT_DEPTH),

@@ -1,4 +1,6 @@
-module cvy_egr_eth_chk (
+module cvy_egr_eth_chk #(
+    parameter BEAT_DEPTH = 8
+) (
     clk,
     rst_n,
     enq_valid_s1,
@@ -6,10 +8,15 @@ module cvy_egr_eth_chk (
     ref_dec_valid,
     ref_dec_handle,
     sent_valid,
-    drop_valid
+    drop_valid,
+    beat_count,
+    beat_stop
 );
 
   `include "cvy_defs.vh"
+
+  localparam BEAT_CNT_W = $clog2(BEAT_DEPTH) + 1;
+  localparam [BEAT_CNT_W-1:0] BEAT_STOP = BEAT_DEPTH - 1;
 
   input logic clk;
   input logic rst_n;
@@ -19,6 +26,8 @@ module cvy_egr_eth_chk (
   input logic [CELL_IDX_W-1:0] ref_dec_handle;
   input logic sent_valid;
   input logic drop_valid;
+  input logic [BEAT_CNT_W-1:0] beat_count;
+  input logic beat_stop;
 
   // handles this port still owes a decrement
   logic [NUM_CELL-1:0] owed;
@@ -49,6 +58,10 @@ module cvy_egr_eth_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       enq_valid_s1 && dec_hs |-> enq_handle != ref_dec_handle);
 
+  // the registered stop flag follows the beat FIFO's fill count
+  a_beat_stop :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_stop == (beat_count >= BEAT_STOP));
+
   a_known_outputs :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {ref_dec_valid, sent_valid, drop_valid}
@@ -56,7 +69,9 @@ module cvy_egr_eth_chk (
 
 endmodule
 
-bind cvy_egr_eth cvy_egr_eth_chk u_eth_chk (
+bind cvy_egr_eth cvy_egr_eth_chk #(
+    .BEAT_DEPTH(BEAT_DEPTH)
+) u_eth_chk (
     .clk(clk),
     .rst_n(rst_n),
     .enq_valid_s1(enq_valid_s1),
@@ -64,5 +79,7 @@ bind cvy_egr_eth cvy_egr_eth_chk u_eth_chk (
     .ref_dec_valid(ref_dec_valid),
     .ref_dec_handle(ref_dec_handle),
     .sent_valid(sent_valid),
-    .drop_valid(drop_valid)
+    .drop_valid(drop_valid),
+    .beat_count(beat_count),
+    .beat_stop(beat_stop)
 );

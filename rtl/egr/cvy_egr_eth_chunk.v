@@ -430,14 +430,14 @@ module cvy_egr_eth_chunk (
       cost_push <= 1'b0;
       cost_data <= {COST_W{1'b0}};
     end else begin
+      // The sent length loads every cycle and is read only under eth_c1. This
+      // keeps advance and the decision off its enable.
       eth_c1 <= advance && decide;
-      if (advance && decide) begin
-        case (vmode_new)
-          VM_INSERT: eth_sent_c1 <= {1'b0, len} + {1'b0, TAG_BYTES};
-          VM_REMOVE: eth_sent_c1 <= {1'b0, len} - {1'b0, TAG_BYTES};
-          default:   eth_sent_c1 <= {1'b0, len};
-        endcase
-      end
+      case (vmode_new)
+        VM_INSERT: eth_sent_c1 <= {1'b0, len} + {1'b0, TAG_BYTES};
+        VM_REMOVE: eth_sent_c1 <= {1'b0, len} - {1'b0, TAG_BYTES};
+        default:   eth_sent_c1 <= {1'b0, len};
+      endcase
 
       len_valid_c2 <= eth_c1 || (prep_take && prep_tunnel);
       if (eth_c1) begin

@@ -98,9 +98,9 @@ module cvy_egr_eth_fetch (
   output wire [CELL_IDX_W-1:0] rd_req_cell;
   input wire rd_rsp_valid;
   input wire [CELL_IDX_W-1:0] rd_rsp_next;
-  output wire desc_req_valid;
+  output reg desc_req_valid;
   input wire desc_req_ready;
-  output wire [CELL_IDX_W-1:0] desc_req_handle;
+  output reg [CELL_IDX_W-1:0] desc_req_handle;
   input wire cell_pop;
   input wire desc_pop;
   output wire frame_push;
@@ -148,7 +148,6 @@ module cvy_egr_eth_fetch (
   wire pdu_issue;
   wire cell_issue;
   wire rd_hs;
-  wire desc_hs;
   wire walk_hs;
   wire chain_done;
   wire [DESC_RES_W-1:0] desc_res_up;
@@ -189,16 +188,14 @@ module cvy_egr_eth_fetch (
   assign ring_rd_addr = ring_ptr[RING_W-1:0];
   assign ring_rd_ptr = ring_ptr;
 
-  // Per PDU: descriptor request, header entry and handle. The request goes
-  // through the shared arbiter and its grant comes back in the same cycle,
-  // so the issue state and the descriptor room are kept as flags of their own.
-  assign pdu_issue = issue_state && !pdu_full && !hnd_full && desc_room;
-  assign desc_req_valid = pdu_issue;
-  assign desc_req_handle = rec_handle;
-  assign desc_hs = desc_req_valid && desc_req_ready;
-  assign pdu_push = desc_hs;
+  // Per PDU: descriptor request, header entry and handle. The request waits
+  // in a register of its own for the shared arbiter, so the grant reaches
+  // only that register. The next PDU is issued once the register is free,
+  // which costs no cycle because a PDU spends at least three in the fetch.
+  assign pdu_issue = issue_state && !pdu_full && !hnd_full && desc_room && !desc_req_valid;
+  assign pdu_push = pdu_issue;
   assign pdu_data = {rec_id, rec_ide, rec_len};
-  assign hnd_push = desc_hs || start_eth;
+  assign hnd_push = pdu_issue || start_eth;
   assign hnd_data = start_eth ? job_handle : rec_handle;
 
   assign desc_res_up = desc_pop ? desc_res : desc_res + 1'b1;
@@ -231,14 +228,21 @@ module cvy_egr_eth_fetch (
       desc_res <= {DESC_RES_W{1'b0}};
       desc_room <= 1'b1;
       issue_state <= 1'b0;
+      desc_req_valid <= 1'b0;
+      desc_req_handle <= {CELL_IDX_W{1'b0}};
     end else begin
       cell_res <= cell_res + {{(CELL_RES_W - 1) {1'b0}}, rd_hs} -
           {{(CELL_RES_W - 1) {1'b0}}, cell_pop};
       cell_out <= cell_out + {{(CELL_RES_W - 1) {1'b0}}, rd_hs} -
           {{(CELL_RES_W - 1) {1'b0}}, rd_rsp_valid};
-      desc_res <= desc_hs ? desc_res_up : desc_res_down;
-      desc_room <= desc_hs ? (desc_res_up != DESC_LIMIT) : (desc_res_down != DESC_LIMIT);
-      issue_state <= (state == ST_PDU_CAP) || (issue_state && !desc_hs);
+      desc_res <= pdu_issue ? desc_res_up : desc_res_down;
+      desc_room <= pdu_issue ? (desc_res_up != DESC_LIMIT) : (desc_res_down != DESC_LIMIT);
+      issue_state <= (state == ST_PDU_CAP) || (issue_state && !pdu_issue);
+
+      desc_req_valid <= pdu_issue || (desc_req_valid && !desc_req_ready);
+      if (pdu_issue) begin
+        desc_req_handle <= rec_handle;
+      end
 
       case (state)
         ST_IDLE: begin
@@ -271,7 +275,7 @@ module cvy_egr_eth_fetch (
         end
 
         ST_PDU_ISSUE: begin
-          if (desc_hs) begin
+          if (pdu_issue) begin
             left  <= left - 1'b1;
             cur   <= rec_handle;
             ncell <= (rec_len > CELL_BYTES_LEN) ? NCELL_TWO : NCELL_ONE;

@@ -33,9 +33,9 @@ module cvy_egr_eth_late_fifo (
   wire [CNT_W-1:0] unused_count;
   wire unused_full;
 
-  // The push comes late from the descriptor arbiter, so the FIFO is written a
-  // cycle after it. The fill count is kept on this side of the register, so
-  // the writer sees the full flag it would see without it.
+  // The FIFO is written a cycle after the push, so the push reaches only the
+  // fill count and the input register. The fill count is kept on this side
+  // of the register, so the writer sees the full flag it would see without it.
   assign used_up   = pop ? used : used + 1'b1;
   assign used_down = pop ? used - 1'b1 : used;
   assign at_last   = (used == LAST);

@@ -57,26 +57,30 @@ module cvy_egr_eth_out (
   reg [GAIN_W-1:0] gain;
   reg signed [CREDIT_W-1:0] credit;
 
-  // Two-entry output register, so that tready only reaches flops. A beat
-  // leaves the pacing logic when the spare entry is free.
-  localparam OUT_W = BEAT_W + KEEP_W + 2;
-
+  // Two-entry output queue, read and written at pointers of its own. The
+  // ready input then only reaches the valid flags and the read pointer, and
+  // the free entries load the beat head every cycle without a handshake.
   localparam SIDE_W = KEEP_W + 2;
+  localparam USER_BIT = KEEP_W + 1;
 
-  reg head_valid;
-  reg [BEAT_W-1:0] head_beat;
-  reg [SIDE_W-1:0] head_side;
-  reg spare_valid;
-  reg [BEAT_W-1:0] spare_beat;
-  reg [SIDE_W-1:0] spare_side;
-  wire head_free;
+  reg [1:0] slot_valid;
+  reg wr_sel;
+  reg rd_sel;
+  reg [BEAT_W-1:0] slot0_beat;
+  reg [BEAT_W-1:0] slot1_beat;
+  reg [SIDE_W-1:0] slot0_side;
+  reg [SIDE_W-1:0] slot1_side;
+  wire [SIDE_W-1:0] out_side;
+  wire slots_full;
+  wire push;
+  wire pop;
 
   wire [SPEED_W-1:0] speed;
   wire line_free;
   wire frame_ok;
   wire beat_ready;
   wire src_valid;
-  wire [OUT_W-1:0] src_data;
+  wire [SIDE_W-1:0] src_side;
   wire handshake;
   wire start;
   wire reset_out;
@@ -89,10 +93,10 @@ module cvy_egr_eth_out (
 
   assign reset_out = running && reset_beat;
   assign src_valid = reset_out || (!reset_beat && frame_ok);
-  assign src_data = reset_beat ? {1'b1, 1'b1, RESET_KEEP, {BEAT_W{1'b0}}} :
-      {1'b0, beat_last, beat_keep, beat_data};
+  assign src_side = reset_beat ? {1'b1, 1'b1, RESET_KEEP} : {1'b0, beat_last, beat_keep};
 
-  assign beat_ready = !spare_valid;
+  assign slots_full = slot_valid[0] && slot_valid[1];
+  assign beat_ready = !slots_full;
   assign handshake = src_valid && beat_ready;
   assign beat_pop = handshake && !reset_beat;
   assign start = beat_pop && beat_first;
@@ -125,53 +129,58 @@ module cvy_egr_eth_out (
     end
   end
 
-  // output register
-  assign head_free = !head_valid || tx_tready;
+  // output queue
+  assign push = handshake;
+  assign pop  = tx_tvalid && tx_tready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_valid  <= 1'b0;
-      spare_valid <= 1'b0;
-    end else if (head_free) begin
-      head_valid  <= spare_valid || handshake;
-      spare_valid <= 1'b0;
-    end else if (handshake) begin
-      spare_valid <= 1'b1;
+      slot_valid <= 2'b00;
+      wr_sel <= 1'b0;
+      rd_sel <= 1'b0;
+    end else begin
+      if (push) begin
+        wr_sel <= !wr_sel;
+      end
+      if (pop) begin
+        rd_sel <= !rd_sel;
+      end
+      slot_valid[0] <= (slot_valid[0] && !(pop && !rd_sel)) || (push && !wr_sel);
+      slot_valid[1] <= (slot_valid[1] && !(pop && rd_sel)) || (push && wr_sel);
     end
   end
 
   always @(posedge clk) begin
-    if (head_free) begin
-      if (spare_valid) begin
-        head_beat <= spare_beat;
-      end else if (handshake) begin
-        head_beat <= src_data[BEAT_W-1:0];
-      end
-    end else if (handshake) begin
-      spare_beat <= src_data[BEAT_W-1:0];
+    if (!slot_valid[0]) begin
+      slot0_beat <= beat_data;
+    end
+    if (!slot_valid[1]) begin
+      slot1_beat <= beat_data;
     end
   end
 
   // keep, last and user are reset, so they are known whenever tvalid is low
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_side  <= {SIDE_W{1'b0}};
-      spare_side <= {SIDE_W{1'b0}};
-    end else if (head_free) begin
-      if (spare_valid) begin
-        head_side <= spare_side;
-      end else if (handshake) begin
-        head_side <= src_data[BEAT_W+:SIDE_W];
+      slot0_side <= {SIDE_W{1'b0}};
+      slot1_side <= {SIDE_W{1'b0}};
+    end else begin
+      if (push && !wr_sel) begin
+        slot0_side <= src_side;
       end
-    end else if (handshake) begin
-      spare_side <= src_data[BEAT_W+:SIDE_W];
+      if (push && wr_sel) begin
+        slot1_side <= src_side;
+      end
     end
   end
 
-  assign tx_tvalid = head_valid;
-  assign tx_tdata  = head_beat;
-  assign tx_tkeep  = head_side[0+:KEEP_W];
-  assign tx_tlast  = head_side[KEEP_W];
-  assign tx_tuser  = head_side[KEEP_W+1];
+  // The reset beat carries zero data. The user flag clears the data at the
+  // output, which keeps reset_beat off the 64 data flops of each entry.
+  assign out_side  = rd_sel ? slot1_side : slot0_side;
+  assign tx_tvalid = rd_sel ? slot_valid[1] : slot_valid[0];
+  assign tx_tdata  = (rd_sel ? slot1_beat : slot0_beat) & {BEAT_W{!out_side[USER_BIT]}};
+  assign tx_tkeep  = out_side[0+:KEEP_W];
+  assign tx_tlast  = out_side[KEEP_W];
+  assign tx_tuser  = out_side[USER_BIT];
 
 endmodule
