@@ -533,15 +533,20 @@ word.
 Ordering rule
 ^^^^^^^^^^^^^
 
-Every entry reaches the unit at least 150 ns before it is due (the lead),
-and the mover takes no entry earlier than 128 ns before it is due. An
-arrival is visible to the mover's tree eight cycles (13 ns) after it is
-offered. Every entry already moved is therefore due no later than any
-entry still to come, and each mover takes heads in order of due time. As a
+An entry decided within the decision bound reaches the unit at least
+150 ns before it is due (the lead), and the mover takes no entry earlier
+than 128 ns before it is due. An arrival is visible to the mover's tree
+eight cycles (13 ns) after it is offered. Every entry already moved is
+therefore due no later than any entry with its lead still to come, and
+each mover takes heads in order of due time. As a
 result, within one epoch, an entry pushed into a release FIFO behind an
-entry that is not yet due has a due time no earlier than that entry's. The
-checkers assert this property for every release FIFO and every mover, and
-the formal harness checks it for a mover.
+entry that is not yet due has a due time no earlier than that entry's,
+unless it was stored less than 128 ns before its due time. Such a late
+entry waits only behind entries due less than 128 ns after it was stored,
+because every entry moved before it became visible was taken within the
+window of that time. The checkers assert this for every release FIFO and
+every mover against the store time of the moved entry, and the formal
+harness checks it for a mover.
 
 The per-egress choice of the smallest key among the four release FIFOs
 makes each egress serve its entries in due order, so an entry waits only
@@ -593,8 +598,9 @@ Capacities
        leave late
    * - lead of an arriving entry
      - 150 ns
-     - the entry can wait behind entries due after it, for at most the
-       lead it lacks
+     - the entry can wait behind entries due after it, but only behind
+       those due less than 128 ns after it is stored, so it leaves no later
+       than an entry due 150 ns after its arrival
 
 Thirty-two PDUs from each Ethernet port due together (128 entries) take 32
 cycles of each group's mover and reach the release FIFOs before their due

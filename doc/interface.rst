@@ -599,8 +599,11 @@ arrival.
 The release unit needs each decision at least 150 ns before the frame is
 due (the lead). Decisions come at most 192 cycles (320 ns) after the last
 beat and the shortest delay is 500 ns, so every frame has this lead. A
-frame decided later can wait behind frames due after it, for at most the
-lead it lacks. The allowance above also assumes the limits below. Ports
+frame decided later, even at or after its due time, is still released
+exactly once and never before it is due. It can wait behind frames due
+after it, for at most the lead it lacks, so it reaches its egress queue no
+later than the allowance above gives a frame due 150 ns after the
+decision. The allowance above also assumes the limits below. Ports
 form four source groups by their number modulo 4, so that each group
 contains one Ethernet port and four CAN buses.
 

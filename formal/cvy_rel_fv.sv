@@ -127,10 +127,12 @@ module cvy_rel_fv (
   wire [CLOCK_W-1:0] due_now = stamp_ns + delay_ns[delay_class*DELAY_W+:CLOCK_W];
   wire [CLOCK_W-1:0] lead = due_now - now;
 
+  // the entry carries the time of its decision beside its serial number
   assign sta_out_entry = {
     {(ENQ_W - ENQ_SRC_LSB - PORT_W) {1'b0}},
     source,
-    {(ENQ_SRC_LSB - ENQ_HANDLE_LSB - SERIAL_W) {1'b0}},
+    {(ENQ_SRC_LSB - ENQ_HANDLE_LSB - SERIAL_W - CLOCK_W) {1'b0}},
+    now,
     serial
   };
 
@@ -256,10 +258,14 @@ module cvy_rel_fv (
   wire same_fifo = held[0] && held[1] && fifo[0] == fifo[1] && to_port[0] && to_port[1];
 
   // The ordering rule, per source group: within an epoch, an entry moved
-  // while the last entry moved is not yet due is due no earlier than it.
-  // Groups 0 (two sources) and 3 (one source) are watched.
+  // while an entry moved before it is not yet due is due no earlier than
+  // it, or it came with less than the lead and that entry is due less than
+  // the lead after its decision. The latest due time moved so far stands
+  // for every entry moved before. Groups 0 (two sources) and 3 (one source)
+  // are watched.
   wire [1:0] move_valid;
   wire [2*DUE_TAG_W-1:0] move_tag;
+  wire [2*ENQ_W-1:0] move_entry;
   wire [2*LIST_W-1:0] listed;
   wire [2*COUNT_W-1:0] in_use;
   wire [1:0] move_current;
@@ -271,6 +277,7 @@ module cvy_rel_fv (
 
   assign move_valid = {u_dut.g_group[3].u_group.move_valid, u_dut.g_group[0].u_group.move_valid};
   assign move_tag   = {u_dut.g_group[3].u_group.move_tag, u_dut.g_group[0].u_group.move_tag};
+  assign move_entry = {u_dut.g_group[3].u_group.move_entry, u_dut.g_group[0].u_group.move_entry};
 
   // every calendar entry is free or counted in one fifo
   function [LIST_W-1:0] total;
@@ -298,16 +305,19 @@ module cvy_rel_fv (
       wire [DUE_TAG_W-1:0] tag = move_tag[group*DUE_TAG_W+:DUE_TAG_W];
       wire [CLOCK_W-1:0] last_wait = last_tag[group][CLOCK_W-1:0] - now_ns;
       wire [CLOCK_W-1:0] move_step = tag[CLOCK_W-1:0] - last_tag[group][CLOCK_W-1:0];
+      wire [CLOCK_W-1:0] decided = move_entry[group*ENQ_W+SERIAL_W+:CLOCK_W];
+      wire [CLOCK_W-1:0] last_after_decision = last_tag[group][CLOCK_W-1:0] - decided;
       wire last_pending = last_valid[group] && last_tag[group][DUE_TAG_W-1-:EPOCH_W] == now_epoch &&
           !last_wait[CLOCK_W-1] && last_wait != {CLOCK_W{1'b0}};
+      wire overtaken = move_current[group] && last_pending && move_step[CLOCK_W-1];
 
       assign move_current[group] = move_valid[group] && tag[DUE_TAG_W-1-:EPOCH_W] == now_epoch;
-      assign move_after[group]   = !move_current[group] || !last_pending || !move_step[CLOCK_W-1];
+      assign move_after[group]   = !overtaken || last_after_decision < LEAD_NS;
 
       always @(posedge clk) begin
         if (!rst_n) begin
           last_valid[group] <= 1'b0;
-        end else if (move_current[group]) begin
+        end else if (move_current[group] && !overtaken) begin
           last_valid[group] <= 1'b1;
           last_tag[group]   <= tag;
         end
@@ -334,8 +344,10 @@ module cvy_rel_fv (
       assume (dest != {NUM_PORT{1'b0}});
       assume (stamp_old ? !sent_in_epoch[source] : (!sent_in_epoch[source] ||
                                                    !stamp_step[CLOCK_W-1]));
-      // every decision comes with the lead
+`ifdef FV_LOST
+      // the lost bound counts from the due time, so decisions keep the lead
       assume (!delayed || stamp_old || step_pending || (!lead[CLOCK_W-1] && lead >= LEAD_NS));
+`endif
     end
   end
 
@@ -344,6 +356,7 @@ module cvy_rel_fv (
 `ifdef FV_REACH
       c_order_0 : cover (g_order[0].last_pending && move_current[0]);
       c_order_3 : cover (g_order[1].last_pending && move_current[1]);
+      c_late_0 : cover (g_order[0].overtaken);
       c_step_release : cover (leaving[0] && held[0] && stepped[0]);
 `elsif FV_LOST
       p_not_lost_0 : assert (waited[0] < LOST_LIMIT);
@@ -390,6 +403,8 @@ module cvy_rel_group_fv (
     request,
     fifo_pick,
     lead_extra,
+    late,
+    lead_short,
     time_advance,
     step,
     ready
@@ -415,6 +430,8 @@ module cvy_rel_group_fv (
   // the unit offers an entry two cycles after it arrives with the lead of
   // 150 ns, at 600 MHz
   localparam [DUE_W-1:0] STORE_LEAD_NS = 148;
+  // the mover takes no entry earlier than this before its due time
+  localparam [DUE_W-1:0] WINDOW_NS = 128;
   // four of the fifos, so that heads of several compete
   localparam [4*FIFO_W-1:0] FIFOS = {3'd7, 3'd5, 3'd1, 3'd0};
 
@@ -422,6 +439,8 @@ module cvy_rel_group_fv (
   input wire request;
   input wire [1:0] fifo_pick;
   input wire [3:0] lead_extra;
+  input wire late;
+  input wire [7:0] lead_short;
   input wire [ADVANCE_W-1:0] time_advance;
   input wire step;
   input wire ready;
@@ -452,14 +471,18 @@ module cvy_rel_group_fv (
     end
   end
 
-  // an arrival names its fifo a cycle before it is stored, with a due time
-  // no earlier than the last one of the same fifo in its epoch, and the
-  // lead holds against the time of the store cycle
+  // An arrival names its fifo a cycle before it is stored, with a due time
+  // no earlier than the last one of the same fifo in its epoch. The lead
+  // holds against the time of the store cycle, or a late arrival is due
+  // between 128 ns before and 127 ns after that time.
   wire [FIFO_W-1:0] arrival_fifo = FIFOS[fifo_pick*FIFO_W+:FIFO_W];
-  wire [DUE_W-1:0] arrival_due = now_next + STORE_LEAD_NS + {{(DUE_W - 4) {1'b0}}, lead_extra};
+  wire [DUE_W-1:0] arrival_lead = late ? {{(DUE_W - 8) {lead_short[7]}}, lead_short} :
+      STORE_LEAD_NS + {{(DUE_W - 4) {1'b0}}, lead_extra};
+  wire [DUE_W-1:0] arrival_due = now_next + arrival_lead;
   reg arrival_valid;
   reg [FIFO_W-1:0] store_fifo;
   reg [DUE_TAG_W-1:0] store_tag;
+  reg [DUE_W-1:0] store_time;
   reg [SERIAL_W-1:0] serial;
   reg [DUE_W-1:0] last_due[0:3];
   reg [3:0] last_valid_fifo;
@@ -478,6 +501,7 @@ module cvy_rel_group_fv (
       store_fifo <= arrival_fifo;
       store_pick <= fifo_pick;
       store_tag <= {now_epoch, arrival_due};
+      store_time <= now_next;
       if (request) begin
         last_due[fifo_pick] <= arrival_due;
         last_valid_fifo[fifo_pick] <= 1'b1;
@@ -510,7 +534,7 @@ module cvy_rel_group_fv (
       .store_fifo(store_fifo),
       .store_tag(store_tag),
       .store_dest({{(NUM_PORT - 1) {1'b0}}, 1'b1}),
-      .store_entry({{(ENQ_W - SERIAL_W - 2) {1'b0}}, store_pick, serial}),
+      .store_entry({{(ENQ_W - SERIAL_W - 2 - DUE_W) {1'b0}}, store_time, store_pick, serial}),
       .move_ready(ready),
       .move_valid(move_valid),
       .move_tag(move_tag),
@@ -518,21 +542,26 @@ module cvy_rel_group_fv (
       .move_entry(move_entry)
   );
 
-  // the ordering rule: within an epoch, an entry moved while the last
-  // entry moved is not yet due is due no earlier than it
+  // The ordering rule: within an epoch, an entry moved while an entry moved
+  // before it is not yet due is due no earlier than it, or that entry is
+  // due less than the window after the moved one was stored. The latest due
+  // time moved so far stands for every entry moved before.
   reg last_valid;
   reg [DUE_TAG_W-1:0] last_tag;
+  wire [DUE_W-1:0] move_stored_at = move_entry[SERIAL_W+2+:DUE_W];
   wire [DUE_W-1:0] last_wait = last_tag[DUE_W-1:0] - now_ns;
   wire [DUE_W-1:0] move_step = move_tag[DUE_W-1:0] - last_tag[DUE_W-1:0];
+  wire [DUE_W-1:0] last_after_store = last_tag[DUE_W-1:0] - move_stored_at;
   wire move_current = move_valid && move_tag[DUE_TAG_W-1-:EPOCH_W] == now_epoch;
   wire last_pending = last_valid && last_tag[DUE_TAG_W-1-:EPOCH_W] == now_epoch &&
       !last_wait[DUE_W-1] && last_wait != {DUE_W{1'b0}};
-  wire in_order = !move_current || !last_pending || !move_step[DUE_W-1];
+  wire overtaken = move_current && last_pending && move_step[DUE_W-1];
+  wire in_order = !overtaken || last_after_store < WINDOW_NS;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       last_valid <= 1'b0;
-    end else if (move_current) begin
+    end else if (move_current && !overtaken) begin
       last_valid <= 1'b1;
       last_tag   <= move_tag;
     end
@@ -584,6 +613,7 @@ module cvy_rel_group_fv (
     if (rst_n) begin
 `ifdef FV_REACH
       c_order : cover (move_current && last_pending);
+      c_late_behind : cover (overtaken);
       c_chain : cover (u_group.chain);
 `else
       p_due_order : assert (in_order);

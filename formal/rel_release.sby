@@ -6,14 +6,15 @@ reach
 
 [options]
 safety: mode bmc
-safety: depth 12
+# a late entry can first follow an earlier move of its group at step 12
+safety: depth 13
 unit: mode bmc
 unit: depth 12
 lost: mode bmc
 lost: depth 15
 reach: mode cover
-reach: depth 12
-timeout 540
+reach: depth 13
+timeout 900
 
 [engines]
 smtbmc bitwuzla

@@ -25,7 +25,8 @@ module cvy_rel_group_chk (
     now_ns,
     now_epoch,
     move_valid,
-    move_tag
+    move_tag,
+    move_dest
 );
 
   `include "cvy_defs.vh"
@@ -37,6 +38,8 @@ module cvy_rel_group_chk (
   localparam ADDR_W = $clog2(NUM_ENTRY);
   localparam COUNT_W = ADDR_W + 1;
   localparam DUE_TAG_W = 18 + EPOCH_W;
+  // the mover takes no entry earlier than this before its due time
+  localparam [17:0] WINDOW_NS = 128;
 
   input wire clk;
   input wire rst_n;
@@ -65,6 +68,7 @@ module cvy_rel_group_chk (
   input wire [EPOCH_W-1:0] now_epoch;
   input wire move_valid;
   input wire [DUE_TAG_W-1:0] move_tag;
+  input wire [NUM_PORT-1:0] move_dest;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -143,18 +147,23 @@ module cvy_rel_group_chk (
   a_chain_same_due :
   assert property (chain && next_tag[DUE_TAG_W-1-:EPOCH_W] == now_epoch |-> next_tag == issue_tag);
 
-  // The ordering rule: within an epoch, an entry moved while the last entry
-  // moved is not yet due is due no earlier than that entry. Entries of an
+  // The ordering rule. Within an epoch, an entry moved while an entry moved
+  // before it is not yet due is due no earlier than that entry, unless it was
+  // stored less than the window before its due time. Such a late entry waits
+  // only behind entries due within the window of its store. The latest due
+  // time moved so far stands for every entry moved before, and entries of an
   // older epoch are left out.
-  logic last_valid;
-  logic [DUE_TAG_W-1:0] last_tag;
-  wire [17:0] last_wait = last_tag[17:0] - now_ns;
-  wire [17:0] move_step = move_tag[17:0] - last_tag[17:0];
-  wire move_current = move_valid && move_tag[DUE_TAG_W-1-:EPOCH_W] == now_epoch;
-  wire last_pending = last_valid && last_tag[DUE_TAG_W-1-:EPOCH_W] == now_epoch &&
-      !last_wait[17] && last_wait != '0;
+  logic [17:0] stored_at[NUM_ENTRY];
+  logic [17:0] move_stored_at;
 
-  // An epoch value comes back after four steps, so the last entry is
+  always_ff @(posedge clk) begin
+    if (store) stored_at[store_addr] <= now_ns;
+    if (issue_valid) move_stored_at <= stored_at[issue_addr];
+  end
+
+  wire move_current = move_valid && move_tag[DUE_TAG_W-1-:EPOCH_W] == now_epoch;
+
+  // An epoch value comes back after four steps, so the latest entry is
   // forgotten at every step.
   logic [EPOCH_W-1:0] last_epoch;
 
@@ -166,22 +175,71 @@ module cvy_rel_group_chk (
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      last_valid <= 1'b0;
-      last_tag   <= '0;
-    end else if (move_current) begin
-      last_valid <= 1'b1;
-      last_tag   <= move_tag;
-    end else if (now_epoch != last_epoch) begin
-      last_valid <= 1'b0;
-    end
-  end
+  // the whole move order, and the order pushed into each release fifo
+  genvar port;
+  generate
+    for (port = 0; port <= NUM_PORT; port = port + 1) begin : g_order
+      wire push = move_current && (port == NUM_PORT || move_dest[port%NUM_PORT]);
+      logic last_valid;
+      logic [DUE_TAG_W-1:0] last_tag;
+      wire [17:0] last_wait = last_tag[17:0] - now_ns;
+      wire [17:0] move_step = move_tag[17:0] - last_tag[17:0];
+      wire [17:0] last_after_store = last_tag[17:0] - move_stored_at;
+      wire last_pending = last_valid && last_tag[DUE_TAG_W-1-:EPOCH_W] == now_epoch &&
+          !last_wait[17] && last_wait != '0;
+      wire overtaken = push && last_pending && $signed(move_step) < 0;
 
-  a_move_due_order :
-  assert property (move_current && last_pending |-> $signed(move_step) >= 0)
-  else
-    $error("mover moves due %0d after due %0d", $sampled(move_tag[17:0]), $sampled(last_tag[17:0]));
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          last_valid <= 1'b0;
+          last_tag   <= '0;
+        end else if (push && !overtaken) begin
+          last_valid <= 1'b1;
+          last_tag   <= move_tag;
+        end else if (now_epoch != last_epoch) begin
+          last_valid <= 1'b0;
+        end
+      end
+
+      if (port == NUM_PORT) begin : g_mover
+        a_move_due_order :
+        assert property (overtaken |-> last_after_store < WINDOW_NS)
+        else
+          $error(
+              "mover moves due %0d, stored at %0d, after due %0d",
+              $sampled(
+                  move_tag[17:0]
+              ),
+              $sampled(
+                  move_stored_at
+              ),
+              $sampled(
+                  last_tag[17:0]
+              )
+          );
+
+        c_late_behind :
+        cover property (overtaken);
+      end else begin : g_release
+        a_due_order :
+        assert property (overtaken |-> last_after_store < WINDOW_NS)
+        else
+          $error(
+              "release fifo %0d receives due %0d, stored at %0d, behind due %0d",
+              port,
+              $sampled(
+                  move_tag[17:0]
+              ),
+              $sampled(
+                  move_stored_at
+              ),
+              $sampled(
+                  last_tag[17:0]
+              )
+          );
+      end
+    end
+  endgenerate
 
   c_chain_long :
   cover property (chain [* 31]);
@@ -221,5 +279,6 @@ bind cvy_rel_group cvy_rel_group_chk #(
     .now_ns(now_ns),
     .now_epoch(now_epoch),
     .move_valid(move_valid),
-    .move_tag(move_tag)
+    .move_tag(move_tag),
+    .move_dest(move_dest)
 );

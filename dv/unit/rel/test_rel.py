@@ -930,3 +930,159 @@ async def test_short_steps(dut):
     released, worst = await finish(bench, dut, 3000)
     assert len(bench.step_edges) == 32
     assert released > 300
+
+
+def edge_reaching(bench, start, time_ns):
+    """First edge from start on whose time has reached time_ns."""
+    edge = start
+    while edge <= bench.edge:
+        if bench.times[edge] >= time_ns:
+            return edge
+        edge += 1
+    return None
+
+
+def late_errors(bench):
+    """Every outcome reaches each destination exactly once and unchanged, and
+    no held one before its due time. A held outcome decided with the lead is
+    released within one cycle of its due edge, plus one for each other
+    outcome at its egress due in the same cycle, plus one for each due
+    earlier that is still waiting then. An outcome decided with less than
+    the lead may be kept until an outcome due 150 ns after its decision
+    would leave by the same rule."""
+    errors = []
+    rows = defaultdict(list)
+    for item in bench.outcomes:
+        held = item.delayed and item.stamp_epoch == bench.epochs[item.edge + 1]
+        due = item.stamp + bench.delays[item.klass]
+        decided = bench.times[item.edge]
+        due_edge = bench.due_edge(item)[0] if held else None
+        short = held and due - decided < LEAD_NS
+        bound_edge = edge_reaching(bench, item.edge, decided + LEAD_NS) if short else None
+        for port in item.ports():
+            got = bench.seen.pop((item.ident, port), [])
+            if len(got) != 1:
+                errors.append(f"outcome {item.ident} (lead {due - decided}) at egress {port} enqueued {len(got)} times")
+                continue
+            at, entry = got[0]
+            if entry != item.entry:
+                errors.append(f"outcome {item.ident} at egress {port} changed to {entry:x}")
+            if held and (due_edge is None or at < due_edge):
+                errors.append(f"outcome {item.ident} at egress {port} released at {at}, due {due_edge}")
+            elif held:
+                rows[port].append((item, due - decided, due_edge, bound_edge, at))
+    for key, got in bench.seen.items():
+        errors.append(f"unexpected enqueue of {key[0]} at egress {key[1]}, {len(got)} times")
+
+    late = []
+    behind = 0
+    for port, entries in rows.items():
+        for item, lead, due_edge, bound_edge, at in entries:
+            if lead < LEAD_NS:
+                late.append((lead, at - due_edge, at - item.edge))
+                # released after an outcome due later that arrived before it
+                if any(other[2] > due_edge and other[0].edge < item.edge and other[4] < at for other in entries):
+                    behind += 1
+                if bound_edge is None:
+                    # left before the run reached its bound
+                    continue
+            own = due_edge if bound_edge is None else bound_edge
+            same = sum(1 for other in entries if other[0] is not item and other[2] == own)
+            waiting = sum(1 for other in entries if other[0] is not item and other[2] < own and other[4] >= own)
+            allowed = own + same + waiting
+            if at > allowed:
+                errors.append(f"outcome {item.ident} (lead {lead} ns) at egress {port} released at {at}, "
+                              f"due {due_edge}, allowed {allowed}")
+    return errors, late, behind
+
+
+@cocotb.test()
+async def test_late_entries(dut):
+    """Held outcomes decided less than 150 ns before their due time, at it or
+    after it: alone, and behind held outcomes of the same source group and
+    egress that are due after them."""
+    random.seed(cocotb.RANDOM_SEED + 14)
+    delays = [500, 600, 700, 800, 1000, 1500, 2000, 3000]
+    await reset(dut, delays)
+    bench = Bench(dut, delays)
+    leads = [149, 120, 80, 40, 10, 1, 0, -1, -30, -200, -450]
+    ahead_class = 2
+
+    def next_time():
+        return bench.time_ns + (1 if (bench.phase + 1) % 3 == 0 else 2)
+
+    def late_outcome(sources, classes, dest, lead):
+        """An outcome due lead ns after the time the unit samples with it,
+        from a source and class whose end stamps then do not decrease."""
+        choices = [(source, klass) for source in sources for klass in classes
+                   if next_time() + lead - delays[klass] >= bench.last_stamp[source]]
+        assert choices, "no source can end a frame that early"
+        source, klass = random.choice(choices)
+        return bench.outcome(source, klass, dest, stamp=next_time() + lead - delays[klass])
+
+    rounds = 36
+    for round_index in range(rounds):
+        group = round_index % NUM_GROUP
+        sources = [group, group + 4, group + 8, group + 12, 16 + group]
+        egress = random.randrange(NUM_PORT)
+        other_egress = random.choice([port for port in range(NUM_PORT) if port != egress])
+        lead = leads[(round_index * 5) % len(leads)]
+        kind = round_index % 3
+
+        if kind == 0:
+            dest = 1 << egress
+            if random.random() < 0.5:
+                dest |= 1 << other_egress
+            await bench.cycle(late_outcome(sources, range(4), dest, lead))
+            for _ in range(300):
+                await bench.cycle()
+            continue
+
+        # Entries of the group due at a common time go first, with their
+        # lead. The late entry comes when they have been moved (or, in a
+        # few rounds, just before), due up to 450 ns before them.
+        ahead_source = 16 + group
+        stamp = next_time()
+        due = stamp + delays[ahead_class]
+        before = random.randrange(60, 110) if random.random() < 0.8 else random.randrange(128, 145)
+        lead = min(lead, before - 10)
+        late_due = due - before + lead
+        ahead = [bench.outcome(ahead_source, ahead_class, 1 << egress, stamp=stamp)
+                 for _ in range(random.choice([1, 2, 5, 32]))]
+        if kind == 2:
+            # another group's entry at the same egress due between the two
+            middle_source = 16 + (group + 1) % NUM_GROUP
+            middle_stamp = (late_due + due) // 2 - delays[ahead_class]
+            if middle_stamp >= bench.last_stamp[middle_source]:
+                ahead.append(bench.outcome(middle_source, ahead_class, 1 << egress, stamp=middle_stamp))
+        for item in ahead:
+            await bench.cycle(item)
+
+        await run_until(bench, due - before - 2)
+        while next_time() < due - before:
+            await bench.cycle()
+        dest = 1 << egress
+        if random.random() < 0.3:
+            dest |= 1 << other_egress
+        await bench.cycle(late_outcome(sources, range(4), dest, late_due - next_time()))
+        if kind == 2:
+            # a second late entry, and one with its lead behind them
+            await bench.cycle(late_outcome(sources, range(4), 1 << egress, random.choice(leads)))
+            await bench.cycle(late_outcome(sources, range(4), 1 << egress, 260))
+        for _ in range(350):
+            await bench.cycle()
+
+    for _ in range(600):
+        await bench.cycle()
+
+    errors, late, behind = late_errors(bench)
+    for text in errors[:20]:
+        dut._log.error(text)
+    on_time = sum(1 for _, after_due, _ in late if after_due == 0)
+    past = [after_decision for lead, _, after_decision in late if lead <= 0]
+    dut._log.info("late entries %d: %d on time, %d behind entries due later, latest %d cycles after due",
+                  len(late), on_time, behind, max(after_due for _, after_due, _ in late))
+    dut._log.info("due by their decision: %d, released %d to %d cycles after it", len(past), min(past), max(past))
+    assert not errors, f"{len(errors)} errors"
+    assert len(late) >= rounds + rounds // 3
+    assert behind >= rounds // 4, "too few late entries waited behind entries due after them"
