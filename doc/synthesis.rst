@@ -147,13 +147,16 @@ report.
 Latest figures
 --------------
 
-Taken with ``make synth`` on 6 threads, on the RTL of this release. Figures
+Taken with ``make synth`` on 4 threads. The design meets 600 MHz at the slow
+corner with 3.2 ps to spare, on the phase logic of an ingress store. Figures
 move between runs, because synthesis trades spare time for area until a
 path only just meets, and because nets of high fan-out are timed before
-any repair. The run before, on the same RTL of the ingress and the MAC
-unit, met the clock in both (+64.2 ps and +119.4 ps) and missed it in the
-order and state unit (-431.9 ps, on the read of the reorder queues from the
-commit stage's shared entry register, since given a copy per queue).
+any repair. The run before missed by 175.0 ps in the MAC unit, where the
+slot's key and operation registers fed the first AES round, by 31.8 ps in
+the ingress, on ``can_rx_valid`` into the CAN header registers, and by
+7.0 ps in the egress. The slot now adds the first round key in its own
+register stage, the CAN adapter loads its data registers without the valid
+input, and the egress has the changes listed under Unit runs.
 
 .. list-table:: Design
    :header-rows: 1
@@ -161,23 +164,21 @@ commit stage's shared entry register, since given a copy per queue).
    * - figure
      - value
    * - cells
-     - 1,562,227
+     - 1,562,362
    * - registers
-     - 374,314
+     - 374,585
    * - cell and macro area
-     - 524,842 um\ :sup:`2`
+     - 525,059 um\ :sup:`2`
    * - macros
      - 760: 452 ``fakeregfile_128x64``, 89 ``fakeregfile_32x46``,
        180 ``fakeregfile_64x64``, 22 ``fakeram7_2048x39``,
        16 ``fakeram7_256x256``, 1 ``fakeram7_128x64``
    * - run time
-     - 953 s
-   * - peak memory
-     - 7,967 MB
+     - 707 s
    * - worst setup slack
-     - -175.0 ps
+     - 3.2 ps
    * - total negative slack
-     - -1,695.6 ps
+     - 0.0 ps
 
 .. list-table:: Setup slack per unit
    :header-rows: 1
@@ -188,114 +189,71 @@ commit stage's shared entry register, since given a copy per queue).
      - endpoints
      - failing
      - worst slack (ps)
-     - total negative slack (ps)
    * - ``u_ing``
-     - 96,456
+     - 95,148
      - 24,990
      - 28,516
-     - 66
-     - -31.8
-     - -383.4
+     - 0
+     - 3.2
    * - ``u_buf``
-     - 11,464
+     - 11,318
      - 2,460
      - 15,458
      - 0
-     - 208.3
-     - 0.0
+     - 131.8
    * - ``u_lkp``
-     - 70,531
+     - 70,716
      - 17,945
      - 18,857
      - 0
-     - 405.6
-     - 0.0
+     - 277.5
    * - ``u_sta``
-     - 364,569
+     - 363,797
      - 95,308
      - 108,696
      - 0
-     - 56.1
-     - 0.0
+     - 55.5
    * - ``u_mac``
-     - 121,598
-     - 18,605
-     - 20,230
-     - 22
-     - -175.0
-     - -1,305.4
-   * - ``u_rel``
-     - 204,226
-     - 44,150
-     - 64,673
+     - 121,600
+     - 18,653
+     - 20,278
      - 0
-     - 108.5
-     - 0.0
+     - 187.6
+   * - ``u_rel``
+     - 205,904
+     - 44,205
+     - 64,728
+     - 0
+     - 147.4
    * - ``u_egr``
-     - 639,542
-     - 157,352
-     - 158,610
-     - 1
-     - -7.0
-     - -7.0
+     - 640,428
+     - 157,520
+     - 158,778
+     - 0
+     - 26.8
    * - ``u_csr``
-     - 53,425
+     - 53,075
      - 13,481
      - 13,877
      - 0
-     - 210.3
-     - 0.0
+     - 19.4
    * - output and input ports
      -
      -
      - 2,019
      - 0
-     - 697.9
-     - 0.0
+     - 571.0
 
 The cell counts of the units do not add up to the total, because the reset
 synchronizer, the buffer read mux and the port buffers of the top are
 counted only there.
 
-Failing paths
--------------
-
-Names are relative to the unit, and ``[*]`` stands for any index.
-
-.. list-table::
-   :header-rows: 1
-
-   * - worst slack (ps)
-     - levels
-     - endpoints
-     - path
-   * - -175.0
-     - 12
-     - 7
-     - ``u_mac/u_slot.key_s8[*] -> u_mac/u_aes.g_round[*].u_round.sub_s1[*]``
-   * - -95.5
-     - 16
-     - 15
-     - ``u_mac/u_slot.op_s8[*] -> u_mac/u_aes.g_round[*].u_round.sub_s1[*]``
-   * - -31.8
-     - 11
-     - 64
-     - ``can_rx_valid[*] -> u_ing/u_can.hdr_stamp[*]``
-   * - -9.0
-     - 11
-     - 2
-     - ``can_rx_valid[*] -> u_ing/u_can.hdr_flags[*]``
-   * - -7.0
-     - 13
-     - 1
-     - ``u_egr/u_dec_merge.read_valid_s3 -> u_egr/u_dec_merge.view_hot_s1[*]``
-
-The MAC and ingress RTL of these paths is the same as in the run before,
-which met the clock in both units, and the MAC unit's own layout meets the
-clock at the slow corner with 203.6 ps to spare (see Layout). The key and
-operation registers of the slot feed the first AES round's S-boxes, whose
-inputs have a high fan-out that the timing report estimates before any
-repair.
+The least slack is in the ingress (3.2 ps), from the record FIFO of an
+Ethernet channel into the phase logic of its store
+(``g_chan[*].u_chan.u_store.phase_from[*]``) and from the record stage of a
+port (``u_rec.beat_index_s7``) into the FIFO count, through nets of 84 and
+88 loads that the report times before any repair. In the ingress's own run
+the same logic has 49.9 ps.
 
 Unit runs
 ---------
