@@ -236,15 +236,38 @@ bit and reference ``L`` and commits when that result is in. The queue room
 counts an entry until its outcome, not its grant, so the cancelled entries
 keep their places.
 
-When a secured PDU whose candidate was usable is dropped at commit or
-replays, the younger uncommitted secured PDUs of its state index in the
-channel, which may have been predicted through it, are marked for a new
-prediction and their candidates are no longer used. Each of them, oldest
-first and once its open result is in, is searched again as above and
-requested again with the replay bit, so their MACs are computed again in
-parallel lanes instead of one replay after another at the head. A marked
-PDU that is already in the commit pipeline keeps its result and goes
-through the commit check.
+A secured PDU dropped at commit marks no other entry. The younger PDUs of
+its state index may have been predicted through its candidate, but their
+results still stand whenever their received bits give the same value
+against the unchanged committed freshness, and the commit check replays
+any PDU whose result does not. When a secured PDU replays, the younger
+uncommitted secured PDUs of its state index in the channel are marked for
+a new prediction, whichever older candidate they were predicted from, and
+their candidates are no longer used. Each of them, oldest first and once
+its open result is in, is searched again as above and requested again with
+the replay bit, so their MACs are computed again in parallel lanes instead
+of one replay after another at the head. The replay sends the younger
+entries of its channel out of the commit pipeline and holds the head, and a
+marked PDU is therefore never in the commit pipeline.
+
+A successor whose result does not stand usually follows the dropped PDU in
+the commit pipeline and replays within a few cycles, with the committed
+freshness as its reference and without a reference read. A successor in a
+later frame keeps its stale result until that frame has ended and only then
+replays, so there a mark at the drop would have decided it sooner. With no
+received bits (``F = 0``), a successor predicted through a dropped PDU never
+stands, because its candidate is one above the dropped one. Each such drop
+costs the younger PDUs of the route one MAC round.
+
+Each request of a route waits for the candidate of the route's previous
+PDU, so the secured PDUs of one route are requested about 23 cycles apart
+(19 to 34 cycles in the mixed-traffic test), however closely they arrive.
+
+The commit check is repeated on a replay's result. Another channel can
+commit a PDU of the same state index while the replay runs, and the result
+then does not stand again, so a replay can repeat for as long as that
+continues. The interface specification therefore asks that secured routes
+of different ingress channels do not share a state index.
 
 For an entry with a stored handle, ``sta_ref_*`` writes the handle's
 reference count: the number of destinations for an accepted entry, zero for

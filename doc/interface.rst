@@ -543,14 +543,19 @@ state.
 The hardware computes MACs ahead of commit against a predicted reference:
 the candidate of the youngest older uncommitted PDU of the same route, or
 the committed value. A PDU whose candidate exceeds its predicted reference
-by more than the window is never used as a prediction for younger PDUs. It
-still goes through the commit check, because its prediction can be wrong:
-when an older PDU of the route is rejected, it is recomputed against the
-committed value and can pass. When a PDU fails its MAC, the younger
-uncommitted PDUs of its route that were predicted through it are predicted
-again from the committed value and recomputed at once, so one bad PDU costs
-a bounded number of block passes and does not slow the PDUs behind it one
-by one. The outcome always equals the sequential definition.
+by more than the window is never used as a prediction for younger PDUs.
+Every PDU still goes through the commit check, because its prediction is
+wrong when an older PDU of the route was rejected. Its MAC result stands
+when its received bits give the same candidate against the committed
+value. Otherwise its MAC is computed again against the committed value (a
+replay) before it is decided, and the younger uncommitted PDUs of its route
+are predicted again and recomputed. The outcome always equals the
+sequential definition.
+
+Secured routes of different ingress channels must not share a state index.
+If they do, outcomes are still as defined, but a PDU whose replay overlaps
+a commit of the same state index from another channel is replayed again,
+and it holds its channel for as long as that repeats.
 
 Checks at commit
 ~~~~~~~~~~~~~~~~

@@ -276,7 +276,6 @@ module cvy_sta (
   wire retire_valid;
   wire [CHAN_W-1:0] retire_chan;
   wire [ROQ_IDX_W-1:0] retire_entry;
-  wire retire_accept;
   wire res_secured;
   wire unused_mac_bits;
 
@@ -342,7 +341,6 @@ module cvy_sta (
           .replay_entry(replay_entry),
           .retire_valid(retire_valid && (retire_chan == CHAN_ID)),
           .retire_entry(retire_entry),
-          .retire_accept(retire_accept),
           .head_ptr(head_ptr),
           .walk_ptr(walk_ptr),
           .waiting(waiting),
@@ -507,7 +505,6 @@ module cvy_sta (
       .retire_valid(retire_valid),
       .retire_chan(retire_chan),
       .retire_entry(retire_entry),
-      .retire_accept(retire_accept),
       .sta_st_done(sta_st_done),
       .sta_st_rd_fresh(sta_st_rd_fresh),
       .sta_st_rd_rate_time(sta_st_rd_rate_time),

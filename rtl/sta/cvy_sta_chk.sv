@@ -122,6 +122,12 @@ module cvy_sta_chk (
   logic [(1<<TAG_W)-1:0] mac_open;
   logic [(1<<TAG_W)-1:0] mac_open_replay;
 
+  // tags that may be requested again: those of a channel with a replay since
+  // their last request, because a drop never sends a PDU back for a new MAC
+  logic [(1<<TAG_W)-1:0] again_ok;
+  logic replay_d1;
+  logic [CHAN_W-1:0] replay_chan_d1;
+
   function automatic int unsigned depth_of(int chan);
     return (chan == CHAN_CAN) ? ROQ_CAN_DEPTH : ROQ_ETH_DEPTH;
   endfunction
@@ -143,6 +149,9 @@ module cvy_sta_chk (
       flight_cancel <= '0;
       mac_open <= '0;
       mac_open_replay <= '0;
+      again_ok <= '0;
+      replay_d1 <= 1'b0;
+      replay_chan_d1 <= '0;
     end else begin
       for (int chan = 0; chan < NUM_CHAN; chan++) begin
         if (ing_key_valid[chan]) begin
@@ -221,6 +230,12 @@ module cvy_sta_chk (
         a_mac_one_open :
         assert (!mac_open[sta_mac_req_tag])
         else $error("second MAC request for tag %h", sta_mac_req_tag);
+        a_mac_again_after_replay :
+        assert (!sta_mac_req_replay || again_ok[sta_mac_req_tag])
+        else
+          $error(
+              "MAC request for tag %h repeated without a replay of its channel", sta_mac_req_tag
+          );
       end
       if (retire_valid) begin
         a_outcome_no_mac_open :
@@ -237,6 +252,20 @@ module cvy_sta_chk (
         mac_open[sta_mac_req_tag] <= 1'b1;
         mac_open_replay[sta_mac_req_tag] <= sta_mac_req_replay;
       end
+
+      // A request taken in the cycle of a replay leaves a cycle later, so the
+      // replay also counts one cycle late.
+      if (sta_mac_req_valid) begin
+        again_ok[sta_mac_req_tag] <= 1'b0;
+      end
+      if (replay_valid) begin
+        again_ok[{replay_chan, ROQ_IDX_W'(0)}+:(1<<ROQ_IDX_W)] <= '1;
+      end
+      if (replay_d1) begin
+        again_ok[{replay_chan_d1, ROQ_IDX_W'(0)}+:(1<<ROQ_IDX_W)] <= '1;
+      end
+      replay_d1 <= replay_valid;
+      replay_chan_d1 <= replay_chan;
 
       if (lk_fire) begin
         a_lookup_known_channel :

@@ -82,7 +82,6 @@ module cvy_sta_cmt (
     retire_valid,
     retire_chan,
     retire_entry,
-    retire_accept,
     sta_st_done,
     sta_st_rd_fresh,
     sta_st_rd_rate_time,
@@ -209,7 +208,6 @@ module cvy_sta_cmt (
   output wire retire_valid;
   output wire [CHAN_W-1:0] retire_chan;
   output wire [ROQ_IDX_W-1:0] retire_entry;
-  output wire retire_accept;
   output reg sta_st_done;
   output reg [FRESH_W-1:0] sta_st_rd_fresh;
   output reg [RATE_TIME_W-1:0] sta_st_rd_rate_time;
@@ -1111,7 +1109,6 @@ module cvy_sta_cmt (
   assign retire_valid = cmt_valid_s7 && !replay_s7;
   assign retire_chan = chan_s7;
   assign retire_entry = entry_s7;
-  assign retire_accept = accept_s7;
 
   // reference reads return from the write stage
   genvar done_chan;

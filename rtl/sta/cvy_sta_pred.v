@@ -27,7 +27,6 @@ module cvy_sta_pred (
     replay_entry,
     retire_valid,
     retire_entry,
-    retire_accept,
     head_ptr,
     walk_ptr,
     waiting,
@@ -95,7 +94,6 @@ module cvy_sta_pred (
   input wire [ROQ_IDX_W-1:0] replay_entry;
   input wire retire_valid;
   input wire [ROQ_IDX_W-1:0] retire_entry;
-  input wire retire_accept;
   input wire [PTR_W-1:0] head_ptr;
   output reg [PTR_W-1:0] walk_ptr;
   output wire [DEPTH-1:0] waiting;
@@ -128,16 +126,14 @@ module cvy_sta_pred (
   reg [DEPTH-1:0] stale;
   reg [STATE_IDX_W-1:0] route[0:DEPTH-1];
 
-  // re-prediction after a failed or replayed PDU whose candidate was used
+  // re-prediction after a replayed PDU
   wire [IDX_W-1:0] retire_idx;
   wire [IDX_W-1:0] replay_idx;
   wire [IDX_W-1:0] retired_idx;
   wire [IDX_W-1:0] cand_idx;
-  wire trigger;
-  wire [IDX_W-1:0] trigger_idx;
-  reg trigger_q;
-  reg [IDX_W-1:0] trigger_idx_q;
-  reg [STATE_IDX_W-1:0] trigger_route_q;
+  reg replay_q;
+  reg [IDX_W-1:0] replay_idx_q;
+  reg [STATE_IDX_W-1:0] replay_route_q;
   reg [DEPTH-1:0] mark;
   reg [DEPTH-1:0] key_hit;
   reg [DEPTH-1:0] cand_hit;
@@ -533,31 +529,31 @@ module cvy_sta_pred (
   assign req_entry = {{(ROQ_IDX_W - IDX_W) {1'b0}}, target_idx};
   assign req_fields = retry ? sent_rdata : front_fields;
 
-  // a used candidate that will not stand makes the younger PDUs of its route stale
+  // A replay makes the younger PDUs of its route stale, whichever older
+  // candidate they were predicted from. A drop marks none of them, because
+  // their results often still stand and the commit check replays any that
+  // does not.
   assign replay_idx = replay_entry[IDX_W-1:0];
   assign retired_idx = retire_entry[IDX_W-1:0];
   assign cand_idx = cand_entry[IDX_W-1:0];
-  assign trigger = (retire_valid && !retire_accept && live[retired_idx] &&
-      cand_ok[retired_idx]) || (replay_valid && cand_ok[replay_idx]);
-  assign trigger_idx = replay_valid ? replay_idx : retired_idx;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      trigger_q <= 1'b0;
+      replay_q <= 1'b0;
     end else begin
-      trigger_q <= trigger;
+      replay_q <= replay_valid;
     end
   end
 
   always @(posedge clk) begin
-    trigger_idx_q   <= trigger_idx;
-    trigger_route_q <= route[trigger_idx];
+    replay_idx_q   <= replay_idx;
+    replay_route_q <= route[replay_idx];
   end
 
   always @(*) begin
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin
-      mark[entry] = trigger_q && live[entry] && (route[entry] == trigger_route_q) &&
-          (entry[IDX_W-1:0] != trigger_idx_q);
+      mark[entry] = replay_q && live[entry] && (route[entry] == replay_route_q) &&
+          (entry[IDX_W-1:0] != replay_idx_q);
     end
   end
 

@@ -1956,6 +1956,84 @@ async def test_mac_bad_first_of_twenty(dut):
     finish(bench)
 
 
+def route_candidates(base, pdus, sec):
+    """Candidates of one route's PDUs in arrival order: as first requested,
+    each predicted from the youngest older usable candidate or from the
+    committed value, and by the sequential definition."""
+    bits = sec.fresh_bits
+    predicted = []
+    usable = None
+    for pdu in pdus:
+        ref = base if usable is None else usable
+        value = candidate(ref, received_bits(pdu.value, bits), bits)
+        if (value - ref) & FRESH_MASK <= sec.window:
+            usable = value
+        predicted.append(value)
+    sequential = []
+    committed = base
+    for pdu in pdus:
+        value = candidate(committed, received_bits(pdu.value, bits), bits)
+        sequential.append(value)
+        if (value - committed) & FRESH_MASK <= sec.window and value == pdu.value and not pdu.damaged:
+            committed = value
+    return predicted, sequential
+
+
+@cocotb.test()
+async def test_mac_rejection_chain(dut):
+    """Rejected PDUs followed by more of the same route. A PDU whose result
+    still stands after an older one is dropped is not requested again. A PDU
+    whose result does not stand replays, and each younger one is requested
+    once more after that replay."""
+    bench = await start(dut, 19)
+    index = 29
+    bench.lk_stall = 0.0
+    latency = 200
+    bench.mac.latency = (latency, latency)
+    narrow = SecProfile(mac_len=6, fresh_len=1, fresh_bits=8, window=50)
+    wide = SecProfile(mac_len=6, fresh_len=1, fresh_bits=8, window=300)
+    none = SecProfile(mac_len=6, fresh_len=0, fresh_bits=0, window=50)
+    cases = [
+        # (profile, [(offset from the committed value, damaged)], requests per PDU)
+        (narrow, [(1, True), (2, False), (3, False)], [1, 1, 1]),
+        (narrow, [(1, True), (2, True), (3, True), (4, False)], [1, 1, 1, 1]),
+        (narrow, [(1, False), (2, True), (3, False), (4, True)], [1, 1, 1, 1]),
+        (wide, [(0, False), (1, False)], [1, 2]),
+        (none, [(1, True), (1, False), (2, False)], [1, 2, 2]),
+        (none, [(1, True), (1, True), (1, False)], [1, 2, 3]),
+    ]
+    for profile, offsets, want_requests in cases:
+        bench.set_sec_profile(9, profile)
+        for chan in (CHAN_CAN, 1):
+            base = random.getrandbits(64)
+            await init_route(bench, index, base)
+            pdus = [SecPdu((base + offset) & FRESH_MASK, damaged) for offset, damaged in offsets]
+            predicted, sequential = route_candidates(base, pdus, profile)
+            # one round of MAC latency, and at most one more for each PDU whose
+            # first candidate is not its sequential one
+            rounds = 1 + sum(first != value for first, value in zip(predicted, sequential))
+            first = len(bench.outcomes)
+            requests = bench.mac.requests
+            script = bench.chans[chan].script
+            for position, pdu in enumerate(pdus):
+                spec = secured_spec(bench, chan, index, 9, pdu.value, damaged=pdu.damaged,
+                                    close=position == len(pdus) - 1)
+                script.append(spec)
+            start_cycle = bench.cycle
+            await settle(bench, 2)
+            span = bench.cycle - start_cycle
+            label = (profile.fresh_bits, profile.window, offsets, chan)
+            outcomes = bench.outcomes[first:]
+            assert [seen for _, seen, _ in outcomes] == [want.reason for _, _, want in outcomes], label
+            seen_requests = [entry.mac_requests for entry, _, _ in outcomes]
+            assert seen_requests == want_requests, (label, seen_requests)
+            assert bench.mac.requests - requests == sum(want_requests), label
+            assert span < rounds * latency + 150, (label, span)
+            accepted = [value for value, (_, seen, _) in zip(sequential, outcomes) if seen == RSN_NONE]
+            assert await stored_fresh(bench, index) == (accepted[-1] if accepted else base), label
+    finish(bench)
+
+
 # route counters
 
 
