@@ -602,9 +602,9 @@ at once, and a frame whose stamps carry an older epoch is released on
 arrival.
 
 The release unit needs each decision at least 150 ns before the frame is
-due (the lead). Decisions come at most 192 cycles (320 ns) after the last
-beat and the shortest delay is 500 ns, so every frame has this lead. A
-frame decided later, even at or after its due time, is still released
+due (the lead). A frame decided within the decision bound of 192 cycles
+(320 ns) after its last beat has this lead, because the shortest delay is
+500 ns. A frame decided later, even at or after its due time, is still released
 exactly once and never before it is due. It can wait behind frames due
 after it, for at most the lead it lacks, so it reaches its egress queue no
 later than the allowance above gives a frame due 150 ns after the
@@ -1082,6 +1082,18 @@ secured CAN PDUs end within any 100 cycles, because all 16 buses share one
 MAC issue slot of four lanes that issues one block every five cycles. More
 secured CAN PDUs ending together are decided later, about 100 cycles more
 for each further group of four.
+
+The tunnel bound is not met in two cases. A frame whose secured PDUs need
+more MAC blocks than its port's issue slot serves while the frame arrives
+(for example 20 PDUs of 24 to 64 bytes) leaves its last PDUs waiting for a
+lane. And when a secured PDU is rejected and the next PDU of its route was
+predicted through it, that PDU's result does not stand whenever its
+received bits give another candidate against the committed freshness,
+which is always so with ``F = 0``. Its MAC is then computed again, the
+younger PDUs of the route are requested again one after another, about 25
+cycles apart, and every entry behind them in the channel waits. A rejected
+PDU that is too short, has no loaded key, or whose candidate was beyond the
+window delays nothing.
 
 Counters
 --------
