@@ -1,8 +1,8 @@
 Design review
 =============
 
-The architecture was reviewed twice by reviewers who had only the
-requirements and the plan. Each row is a fault they showed with a concrete
+The architecture and its later changes were reviewed by reviewers who had
+only the requirements and the plan. Each row is a fault they showed with a concrete
 case, the fix now in the design or the reason for none, and the test or run
 that covers it. Severity A is data corruption or a hang, B a wrong outcome
 or a missed target, C performance only. A row whose test is marked planned
@@ -256,3 +256,76 @@ calendar that caused the rework, the last three those of the review.
        cycle late.
      - release unit ``test_one_source_due_together`` (measured and
        checked against the stated limit)
+
+Re-prediction after a rejection
+-------------------------------
+
+A top-level test with every feature at once found tunnel PDUs decided up to
+979 cycles after their frame when rejected secured PDUs of a route were
+followed by more PDUs of that route. The commit then stopped marking the
+younger PDUs of a route for a new prediction at every drop, and marks them
+only at a replay. The change was reviewed by a reviewer who had only the
+requirements and the design documents. The first row is the fault that
+caused the change, the others those of the review. No wrong outcome was
+found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 5 35 25
+
+   * - failing case
+     - sev
+     - fix
+     - covered by
+   * - A route with received freshness bits loses a PDU to a bad MAC. Each
+       younger PDU of the route is requested again, although its result
+       stands against the unchanged committed value, and every rejection of
+       the route costs a MAC round.
+     - B
+     - A drop marks no younger PDU. The commit check replays any PDU whose
+       result does not stand, and a replay marks the younger PDUs of its
+       state index.
+     - order and state unit ``test_mac_rejection_chain`` (request counts);
+       top ``test_mixed`` (measured, still fails the bound)
+   * - Two secured routes of different channels share a state index. A
+       replaying PDU of one channel does not stand again each time the
+       other channel commits a PDU of that index during its replay, so it
+       can hold its channel for as long as that traffic lasts.
+     - A
+     - No hardware fix. The interface specification forbids sharing a
+       secured state index across ingress channels.
+     - not tested (a rule for software)
+   * - With ``F = 0`` a rejection makes the younger PDUs of the route be
+       requested again one after another, about 25 cycles apart, because
+       each waits for the candidate of the one before. A frame of 20 PDUs
+       whose first one fails is decided 545 cycles after its end.
+     - B
+     - No fix. The specification names the case in which the tunnel bound is
+       not met.
+     - top ``test_reject_chain`` (fails, known issue)
+   * - A successor in a later frame keeps its stale result until that frame
+       has ended and only then replays, where the earlier design recomputed
+       it at the drop.
+     - B
+     - No fix. The Commit section of the architecture description states
+       it.
+     - not tested
+   * - Forged PDUs of one route with ``F = 0`` cost one round each at the
+       head of the channel, stall the port and fill its reorder queue, so
+       unrelated keys are dropped as reorder queue full.
+     - B
+     - No fix.
+     - top ``test_reject_chain_every_port`` (fails, known issue)
+   * - A replay marks younger PDUs whose results would have stood, which
+       costs them one request each.
+     - C
+     - No fix.
+     - order and state unit ``test_mac_rejection_chain``
+   * - A frame of many short secured PDUs of one route is requested at
+       about one PDU per 23 cycles, so its last PDU misses 192 cycles with
+       no rejection at all. Twenty good PDUs of 24 to 64 bytes, one route
+       or twenty, are decided 207 to 256 cycles after the frame.
+     - B
+     - No fix. The specification names the case in which the tunnel bound is
+       not met.
+     - top ``test_reject_chain`` (control cases, fail, known issue)
