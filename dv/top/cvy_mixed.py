@@ -1,3 +1,4 @@
+import bisect
 from collections import defaultdict
 from dataclasses import dataclass, field
 
@@ -8,17 +9,16 @@ from cvy_env import CLOCK_PS, NUM_ETH, REASON_NAMES, CvyEnv, sim_cycle, sim_ns, 
 from cvy_frames import TPID_CTAG, Pdu, build_tunnel_payload, can_beats
 from cvy_model import (RATE_BYTES, RATE_INTERVAL, RATE_OFF, RATE_PDUS, REG_PORT_SPEED, REG_ST_CMD,
                        REG_LOG_COUNT, REG_LOG_ENTRY0, REG_LOG_POP, REG_ST_FRESH0, REG_ST_FRESH1,
-                       REG_ST_TIME0, REG_ST_TIME1, RSN_BUF_FULL, RSN_FRESHNESS, RSN_INVALID_KEY, RSN_MAC,
-                       RSN_NONE, RSN_ROQ_FULL, RSN_SHORT_SECURED, ST_OP_READ,
+                       REG_ST_TIME0, REG_ST_TIME1, RSN_BUF_FULL, RSN_INVALID_KEY, RSN_NONE, RSN_ROQ_FULL, ST_OP_READ,
                        TBL_TGT_DEFAULT, TBL_TGT_EXACT, TBL_TGT_TERN, TUN_CTRL_ETYPE_EN, TUN_CTRL_UDP_EN,
                        delay_reg, drop_cnt_reg, port_reg, st_cmd)
 from cvy_routes import Routes, Sender, configure_tunnels, default_kind, key_kind, random_sec_profiles, \
     random_template
-from cvy_release import UnitWatch
+from cvy_release import LEAD_CYCLES, NEW_EPOCH_CYCLES, STEP_CYCLES, Copy, UnitWatch, due_cycle
 from cvy_scenarios import bursty_ready, random_ready, seeded
-from cvy_secure import FRESH_MASK
-from cvy_tables import (KEY_FORCED_MASK, NUM_CAN, NUM_DEFAULT, NUM_KEY, PORT_ETH0, Action, candidate_slots,
-                        can_key, default_index)
+from cvy_secure import FRESH_MASK, candidate, distance, split
+from cvy_tables import (HIT_NONE, KEY_FORCED_MASK, NUM_CAN, NUM_DEFAULT, NUM_KEY, PORT_ETH0, Action,
+                        candidate_slots, can_key, default_index)
 from cvy_traffic import Traffic
 from test_counters import Expected, Reader
 from test_rate import random_profile, set_profile
@@ -38,8 +38,22 @@ FEED_CYCLES = 6
 # the CAN decision bound holds for at most four secured CAN PDUs ending
 # within 100 cycles, so secured CAN frames are queued at least this far apart
 SECURED_CAN_SPACING = 30
-TUNNEL_DECISION_CYCLES = 192
-SECURITY_REASONS = (RSN_MAC, RSN_FRESHNESS, RSN_SHORT_SECURED, RSN_INVALID_KEY)
+DECISION_CYCLES = 192
+CAN_DECISION_CYCLES = 160
+CAN_DECISION_LENGTH = 64
+CAN_CROWD_WINDOW = 100
+CAN_CROWD_LIMIT = 4
+# a further group of secured CAN PDUs adds one MAC round
+MAC_ROUND_CYCLES = 100
+# added for each rejection ahead that delays an entry; the interface
+# specification names the case but grants no allowance
+REJECTION_CYCLES = 0
+# release limits of a source group, over windows of 128 ns (77 cycles)
+GROUP_WINDOW = 77
+GROUP_LIMIT = 60
+GROUP_DUE_TIMES = 12
+EGRESS_LIMIT = 56
+HELD_LIMIT = 1024
 
 
 @dataclass
@@ -72,6 +86,10 @@ class Flow:
     vid: int = 0
     ethertype: int = None
     dport: int = None
+
+
+def channel_of(source):
+    return source - PORT_ETH0 if source >= PORT_ETH0 else NUM_ETH
 
 
 def entry_of(tables, key):
@@ -128,6 +146,20 @@ class MixedBench:
         commit = model._commit
 
         def checked(outcome):
+            outcome.secured = False
+            outcome.candidate = None
+            if outcome.kind == "pdu" and outcome.key is not None:
+                hit, bits = model.tables.lookup(outcome.key)
+                action = Action.unpack(bits)
+                outcome.secured = hit != HIT_NONE and action.sec_prof != 0
+                profile = model.sec_profile(action.sec_prof)
+                parts = split(outcome.pdu.data, profile) if outcome.secured and outcome.pdu is not None else None
+                if parts is not None:
+                    outcome.committed_fresh = model.state[action.state_idx].fresh
+                    outcome.received = parts[1]
+                    outcome.fresh_bits = profile.fresh_bits
+                    outcome.candidate = candidate(outcome.committed_fresh, profile.fresh_bits, parts[1])
+                    outcome.window = profile.window
             commit(outcome)
             if outcome.accepted and outcome.fresh is not None:
                 state = model.state[outcome.state_idx]
@@ -613,6 +645,133 @@ class MixedBench:
                                   % (egress, outcome.kind, outcome.source, outcome.due, start))
         return errors
 
+    def release_copies(self):
+        """Every delayed copy with the cycle it is due, from the commit,
+        release and enqueue watch."""
+        watch = self.watch
+        steps = sorted(self.env.step_cycles)
+        arrival = watch.immediate_latency()
+        copies = []
+        errors = []
+        for outcome in watch.outcomes:
+            if not outcome.accepted or not outcome.delayed:
+                continue
+            if outcome.out_cycle is None:
+                errors.append("source %d: delayed frame ending at %s never left the commit"
+                              % (outcome.source, outcome.end))
+                continue
+            due, cause = watch._reference(outcome, steps, arrival)
+            for egress in outcome.deliveries:
+                if egress not in outcome.enq:
+                    errors.append("source %d: delayed frame ending at %s never entered egress %d"
+                                  % (outcome.source, outcome.end, egress))
+                    continue
+                copies.append(Copy(egress, due, outcome.enq[egress] - due, cause, outcome))
+        return copies, errors
+
+    @staticmethod
+    def release_limits(copies):
+        """Marks the copies due where their source group was past one of
+        its release limits, so that no bound applies to them."""
+        frames = defaultdict(dict)
+        at_egress = defaultdict(list)
+        for copy in copies:
+            if copy.cause == "due":
+                frames[copy.group][id(copy.outcome)] = copy.outcome
+                at_egress[copy.group, copy.egress].append(copy.due)
+        spans = defaultdict(list)
+        for group, by_frame in frames.items():
+            outcomes = list(by_frame.values())
+            dues = sorted(due_cycle(outcome) for outcome in outcomes)
+            spans[group] += [due for index, due in enumerate(dues)
+                             if bisect.bisect_left(dues, due + GROUP_WINDOW) - index > GROUP_LIMIT]
+            times = sorted({outcome.due for outcome in outcomes})
+            cycles = {outcome.due: due_cycle(outcome) for outcome in outcomes}
+            spans[group] += [cycles[time] for index, time in enumerate(times)
+                             if bisect.bisect_left(times, time + 128) - index > GROUP_DUE_TIMES]
+            held = sorted((outcome.out_cycle, max(outcome.enq.values())) for outcome in outcomes)
+            spans[group] += [due_cycle(outcome) for outcome in outcomes
+                             if sum(1 for arrival, release in held
+                                    if arrival <= outcome.out_cycle < release) > HELD_LIMIT]
+        for (group, _), dues in at_egress.items():
+            dues.sort()
+            spans[group] += [due for index, due in enumerate(dues)
+                             if bisect.bisect_left(dues, due + GROUP_WINDOW) - index > EGRESS_LIMIT]
+        for copy in copies:
+            copy.beyond = any(start <= copy.due < start + GROUP_WINDOW for start in spans.get(copy.group, ()))
+
+    def check_release_timing(self):
+        """Cycles from due to enqueue of every delayed copy. A copy may take
+        one cycle, one more for each other copy due with it at its egress and
+        one for each copy due earlier still waiting there. A copy decided
+        less than the lead before it is due gets the allowance of a copy due
+        a lead after its decision."""
+        copies, errors = self.release_copies()
+        together = defaultdict(int)
+        held = defaultdict(set)
+        by_egress = defaultdict(list)
+        current = defaultdict(list)
+        for copy in copies:
+            together[copy.egress, copy.due] += 1
+            by_egress[copy.egress].append(copy)
+            if copy.cause == "held at a step":
+                held[copy.due, copy.group].add(id(copy.outcome))
+            elif copy.cause == "due":
+                current[copy.egress].append(copy.due)
+        for dues in current.values():
+            dues.sort()
+        self.release_limits(copies)
+        late_decided = 0
+        for copy in copies:
+            outcome = copy.outcome
+            if outcome.commit_cycle is None:
+                errors.append("egress %d: delayed frame of source %d left the commit without a commit event"
+                              % (copy.egress, outcome.source))
+                continue
+            if copy.cause == "due":
+                due = max(copy.due, outcome.commit_cycle + LEAD_CYCLES)
+                late_decided += due > copy.due
+                copy.others = together[copy.egress, due] - (due == copy.due)
+                waiting = sum(1 for other in by_egress[copy.egress]
+                              if other is not copy and other.due < due <= other.due + other.error)
+                copy.allowed = due - copy.due + 1 + copy.others + waiting
+            elif copy.cause == "held at a step":
+                copy.others = together[copy.egress, copy.due] - 1
+                copy.allowed = STEP_CYCLES + len(held[copy.due, copy.group]) - 1
+                dues = current[copy.egress]
+                if bisect.bisect_right(dues, copy.due + copy.error) > bisect.bisect_left(dues, copy.due):
+                    copy.allowed += NEW_EPOCH_CYCLES
+            else:
+                copy.others = together[copy.egress, copy.due] - 1
+                copy.allowed = 1 + copy.others
+            if copy.error < 0:
+                errors.append("egress %d: delayed frame of source %d (%s, cycle %d) enqueued %d cycles early"
+                              % (copy.egress, outcome.source, copy.cause, copy.due, -copy.error))
+            elif copy.error > copy.allowed and not copy.beyond:
+                errors.append("egress %d: delayed frame of source %d (%s, cycle %d, decided in cycle %d, delay "
+                              "%d ns) enqueued %d cycles late, %d allowed"
+                              % (copy.egress, outcome.source, copy.cause, copy.due, outcome.commit_cycle,
+                                 outcome.delay, copy.error, copy.allowed))
+        gaps = [outcome.out_cycle - outcome.commit_cycle for outcome in self.watch.outcomes
+                if outcome.out_cycle is not None and outcome.commit_cycle is not None]
+        self.env.cover("delayed copies enqueued", len(copies))
+        self.env.cover("delayed copies decided with less than the lead", late_decided)
+        self.env.log.info("delayed copies: %d, %d decided with less than the lead, %d past a source group limit; "
+                          "commit to release unit %d to %d cycles", len(copies), late_decided,
+                          sum(copy.beyond for copy in copies), min(gaps, default=0), max(gaps, default=0))
+        timed = [copy for copy in copies if copy.outcome.commit_cycle is not None and not copy.beyond]
+        groups = {cause: [copy for copy in timed if copy.cause == cause] for cause in {copy.cause for copy in timed}}
+        groups["decided late"] = [copy for copy in groups.get("due", [])
+                                  if copy.outcome.commit_cycle + LEAD_CYCLES > copy.due]
+        for name, chosen in sorted(groups.items()):
+            if chosen:
+                worst = max(chosen, key=lambda copy: copy.error - copy.allowed)
+                self.env.log.info("delayed copies %s: closest to the bound enqueued %d cycles after due, %d allowed",
+                                  name, worst.error, worst.allowed)
+        if len(errors) > 20:
+            errors = errors[:20] + ["%d more release errors" % (len(errors) - 20)]
+        return errors
+
     @staticmethod
     def _pool(board, egress, outcome):
         if egress < NUM_CAN:
@@ -646,50 +805,162 @@ class MixedBench:
                     keyless["%s, %s" % (REASON_NAMES[outcome.reason], outcome.note)] += 1
         return "drops %s, keyless drops of its sources %s" % (dict(reasons), dict(keyless))
 
+    @staticmethod
+    def crowded_can(outcomes):
+        """Windows of CAN_CROWD_WINDOW cycles in which more than four
+        secured CAN PDUs ended, as sorted (start cycle, further groups)."""
+        ends = sorted(outcome.end_cycle for outcome in outcomes
+                      if getattr(outcome, "secured", False) and outcome.source < PORT_ETH0
+                      and outcome.end_cycle is not None)
+        crowds = []
+        for index, end in enumerate(ends):
+            count = bisect.bisect_left(ends, end + CAN_CROWD_WINDOW) - index
+            if count > CAN_CROWD_LIMIT:
+                crowds.append((end, -(-(count - CAN_CROWD_LIMIT) // CAN_CROWD_LIMIT)))
+        return crowds
+
+    @staticmethod
+    def rejections_ahead(outcomes):
+        """For every decided entry, the rejected secured PDUs that delay it.
+        Such a PDU is rejected for another reason than too short or invalid
+        key, its candidate lies within the window of its predicted reference
+        and is not below the value of the next PDU of the route. It counts for
+        that next PDU and every entry of the channel behind it that ended
+        before that PDU was decided."""
+        channels = defaultdict(list)
+        for outcome in outcomes:
+            if outcome.key is not None and getattr(outcome, "commit_cycle", None) is not None:
+                channels[channel_of(outcome.source)].append(outcome)
+        ahead = {}
+        for entries in channels.values():
+            entries.sort(key=lambda outcome: outcome.commit_cycle)
+            # Predictions use the youngest older usable PDU of the route that
+            # had not committed by the last beat; the exact cycle of the
+            # prediction is not visible.
+            routes = defaultdict(list)
+            predicted = {}
+            for outcome in entries:
+                if getattr(outcome, "candidate", None) is None:
+                    continue
+                reference = outcome.committed_fresh
+                for older, value in reversed(routes[outcome.state_idx]):
+                    if older.commit_cycle > outcome.end_cycle:
+                        reference = value
+                        break
+                value = candidate(reference, outcome.fresh_bits, outcome.received)
+                predicted[id(outcome)] = value
+                if distance(value, reference) <= outcome.window:
+                    routes[outcome.state_idx].append((outcome, value))
+            usable = {id(older) for history in routes.values() for older, _ in history}
+            holds = []
+            for position, rejected in enumerate(entries):
+                if rejected.accepted or id(rejected) not in usable or rejected.reason == RSN_INVALID_KEY:
+                    continue
+                later = next((index for index in range(position + 1, len(entries))
+                              if entries[index].state_idx == rejected.state_idx
+                              and getattr(entries[index], "candidate", None) is not None), None)
+                if later is None:
+                    continue
+                reference = entries[later].committed_fresh
+                if distance(predicted[id(rejected)], reference) >= distance(entries[later].candidate, reference):
+                    holds.append((later, entries[later].commit_cycle))
+            for position, outcome in enumerate(entries):
+                ahead[id(outcome)] = sum(1 for later, decided in holds
+                                         if later <= position and outcome.end_cycle <= decided)
+        return ahead
+
+    @staticmethod
+    def route_before(outcomes, outcome):
+        """The secured PDUs of the same route and channel that ended within
+        the CAN bound before a PDU, as reason and cycles ahead."""
+        channel = channel_of(outcome.source)
+        ahead = ["%s %d" % (REASON_NAMES[other.reason], outcome.end_cycle - other.end_cycle)
+                 for other in outcomes
+                 if other is not outcome and getattr(other, "secured", False)
+                 and other.state_idx == outcome.state_idx and channel_of(other.source) == channel
+                 and other.end_cycle is not None
+                 and 0 <= outcome.end_cycle - other.end_cycle <= CAN_DECISION_CYCLES]
+        return "route's PDUs ahead (outcome, cycles): %s" % (", ".join(ahead) or "none")
+
     def check_latency(self, outcomes):
-        """Cycles from the last beat to the commit. Every tunnel PDU must be
-        decided within its bound; the others are only reported."""
+        """Cycles from the last beat to the commit. Every decision must come
+        within 192 cycles, a secured 64-byte CAN PDU's within 160 plus one
+        MAC round for each further group of four secured CAN PDUs ending
+        with it. Rejections ahead that delay an entry are counted and
+        reported but add nothing."""
         errors = []
         latest = {}
-        late = []
+        late = defaultdict(list)
+        crowds = self.crowded_can(outcomes)
+        starts = [start for start, _ in crowds]
+        ahead = self.rejections_ahead(outcomes)
+        stretched = 0
         for outcome in outcomes:
             cycle = getattr(outcome, "commit_cycle", None)
             if outcome.key is None or cycle is None:
                 continue
             latency = cycle - outcome.end_cycle
-            secured = outcome.state_idx is not None and outcome.kind == "pdu" and \
-                Action.unpack(self.env.model.tables.lookup(outcome.key)[1]).sec_prof != 0
-            kind = "%s from %s%s" % (outcome.kind, "eth" if outcome.source >= PORT_ETH0 else "CAN",
-                                     ", secured" if secured else "")
+            secured = getattr(outcome, "secured", False)
+            native = outcome.source < PORT_ETH0
+            kind = "%s from %s%s" % (outcome.kind, "CAN" if native else "eth", ", secured" if secured else "")
             latest[kind] = max(latest.get(kind, 0), latency)
-            if outcome.kind == "pdu" and outcome.source >= PORT_ETH0 and latency > TUNNEL_DECISION_CYCLES:
-                late.append((latency, outcome))
+            rejections = ahead.get(id(outcome), 0)
+            rounds = 0
+            if native and secured:
+                # crowded windows that overlap the bound before this PDU's last beat
+                first = bisect.bisect_left(starts, outcome.end_cycle - CAN_DECISION_CYCLES - CAN_CROWD_WINDOW + 1)
+                rounds = max((groups for start, groups in crowds[first:] if start <= outcome.end_cycle), default=0)
+            outcome.rounds = rounds + rejections
+            stretched += outcome.rounds > 0
+            allowance = MAC_ROUND_CYCLES * rounds + REJECTION_CYCLES * rejections
+            if native and secured and outcome.length == CAN_DECISION_LENGTH:
+                group = "secured 64-byte CAN PDUs"
+                outcome.bound = CAN_DECISION_CYCLES + allowance
+                self.env.cover("secured 64-byte CAN PDU under the decision bound")
+            else:
+                group = "tunnel PDUs" if outcome.kind == "pdu" and not native else "other entries"
+                outcome.bound = DECISION_CYCLES + allowance
+            if latency > outcome.bound:
+                late[group].append((latency, outcome))
+        self.env.log.info("%d decisions behind delaying rejections or crowded CAN PDUs", stretched)
         for kind, latency in sorted(latest.items()):
             self.env.log.info("decision latency, %s: at most %d cycles", kind, latency)
-        if late:
-            frames = defaultdict(list)
-            for outcome in outcomes:
-                if outcome.kind == "pdu" and outcome.source >= PORT_ETH0:
-                    frames[outcome.source, outcome.end_cycle].append(outcome)
-            shown = []
-            for latency, outcome in sorted(late, key=lambda pair: pair[1].end_cycle):
-                frame = (outcome.source, outcome.end_cycle)
-                if frame in shown or len(shown) == 4:
-                    continue
-                shown.append(frame)
-                pdus = ["%s%s %dB %s %d" % ("state %d" % pdu.state_idx if pdu.state_idx is not None else "no route",
-                                            " secured" if pdu.fresh is not None or pdu.reason in SECURITY_REASONS
-                                            else "", pdu.length, REASON_NAMES[pdu.reason],
-                                            getattr(pdu, "commit_cycle", 0) - pdu.end_cycle)
-                        for pdu in frames[frame]]
-                self.env.log.info("late tunnel frame: source %d, last beat in cycle %d, PDUs (state, length, "
-                                  "outcome, cycles to commit): %s", outcome.source, outcome.end_cycle,
-                                  "; ".join(pdus))
-            latency, outcome = max(late, key=lambda pair: pair[0])
-            errors.append("%d tunnel PDUs decided more than %d cycles after the frame's last beat, the latest "
-                          "%d cycles (source %d, last beat in cycle %d, %s)"
-                          % (len(late), TUNNEL_DECISION_CYCLES, latency, outcome.source, outcome.end_cycle,
-                             REASON_NAMES[outcome.reason]))
+
+        for latency, outcome in sorted(late["secured 64-byte CAN PDUs"], key=lambda pair: pair[1].end_cycle)[:8]:
+            self.env.log.info("late secured CAN PDU: bus %d, state %s, last beat in cycle %d, %s, %d cycles to "
+                              "commit, bound %d; %s", outcome.source, outcome.state_idx, outcome.end_cycle,
+                              REASON_NAMES[outcome.reason], latency, outcome.bound,
+                              self.route_before(outcomes, outcome))
+        frames = defaultdict(list)
+        for outcome in outcomes:
+            if outcome.kind == "pdu" and outcome.source >= PORT_ETH0:
+                frames[outcome.source, outcome.end_cycle].append(outcome)
+        shown = []
+        for latency, outcome in sorted(late["tunnel PDUs"], key=lambda pair: pair[1].end_cycle):
+            frame = (outcome.source, outcome.end_cycle)
+            if frame in shown or len(shown) == 4:
+                continue
+            shown.append(frame)
+            pdus = ["%s%s %dB %s %d/%s" % ("state %d" % pdu.state_idx if pdu.state_idx is not None else "no route",
+                                           " secured" if getattr(pdu, "secured", False) else "", pdu.length,
+                                           REASON_NAMES[pdu.reason], getattr(pdu, "commit_cycle", 0) - pdu.end_cycle,
+                                           getattr(pdu, "bound", "-"))
+                    for pdu in frames[frame]]
+            self.env.log.info("late tunnel frame: source %d, last beat in cycle %d, PDUs (state, length, outcome, "
+                              "cycles to commit/bound): %s", outcome.source, outcome.end_cycle, "; ".join(pdus))
+        for latency, outcome in sorted(late["other entries"], key=lambda pair: pair[1].end_cycle)[:4]:
+            self.env.log.info("late %s from source %d: last beat in cycle %d, %s, %d cycles to commit, bound %d",
+                              outcome.kind, outcome.source, outcome.end_cycle, REASON_NAMES[outcome.reason],
+                              latency, outcome.bound)
+
+        for group in ("tunnel PDUs", "secured 64-byte CAN PDUs", "other entries"):
+            if not late[group]:
+                continue
+            latency, outcome = max(late[group], key=lambda pair: pair[0] - pair[1].bound)
+            errors.append("%d %s decided after their bound, the worst %d cycles after the last beat against %d "
+                          "(source %d, last beat in cycle %d, %s, %d delaying rejections or CAN groups ahead)"
+                          % (len(late[group]), group, latency, outcome.bound, outcome.source, outcome.end_cycle,
+                             REASON_NAMES[outcome.reason], outcome.rounds))
         return errors
 
     async def unexpected_drops(self):
@@ -727,10 +998,16 @@ class MixedBench:
         errors = await env.check_traffic(allow_tx_drops=True)
         outcomes = env.last_board.outcomes
         errors += self.check_release(outcomes, env.last_board)
+        errors += self.check_release_timing()
         errors += self.check_latency(outcomes)
-        # a key dropped for a full reorder queue never commits, which puts
-        # every later commit of its source out of step with the model
-        if not await env.read(drop_cnt_reg(RSN_ROQ_FULL), check=False):
+        # A key dropped for a full reorder queue never commits, which puts
+        # every later commit of its source out of step with the model. No
+        # queue depth is given to judge such a drop by, so each one fails.
+        full_drops = await env.read(drop_cnt_reg(RSN_ROQ_FULL), check=False)
+        if full_drops:
+            errors.append("%d keys dropped for a full reorder queue, for which no queue depth is given"
+                          % full_drops)
+        else:
             errors += self.watch.errors[:20]
         totals = self.counts.totals()
         totals.update(sent)

@@ -8,7 +8,7 @@ from cvy_model import (RATE_BYTES, RATE_INTERVAL, RATE_OFF, RATE_PDUS, REG_RATE_
                        rate_reg)
 from cvy_routes import Routes, configure_tunnels, random_template
 from cvy_tables import HIT_DEFAULT, NUM_CAN, NUM_DEFAULT, PORT_ETH0, Action, can_key
-from cvy_traffic import Traffic
+from cvy_traffic import ETHERTYPES, Traffic
 
 NS = 1 << 16
 CYCLE_TIME = NS + FRAC_STEP
@@ -17,6 +17,8 @@ ETH_PROFILES = range(0, 8)
 PDU_PROFILES = range(8, 16)
 MODES = (RATE_OFF, RATE_BYTES, RATE_PDUS, RATE_INTERVAL)
 MODE_NAMES = ("off", "bytes", "PDUs", "interval")
+# a decision comes at most 192 cycles after the last beat
+DECISION_CYCLES = 192
 
 
 def random_profile(rng, mode, kind):
@@ -143,9 +145,11 @@ def default_ident(env, source, bus=0):
 
 
 def default_frame(env, traffic, port, size):
-    """An Ethernet frame of port whose key only the default route matches."""
+    """An Ethernet frame of port, exactly size bytes long, whose key only
+    the default route matches."""
     for _ in range(1000):
-        frame = traffic.eth_frame(size=size, udp=False, tags=0)
+        # an IPv4 EtherType would add a 20-byte header to the size asked for
+        frame = traffic.eth_frame(size=size, udp=False, tags=0, ethertype=env.rng.choice(ETHERTYPES))
         key = env.model.eth_parse(port, frame)[0].key
         if env.model.tables.lookup(key)[0] == HIT_DEFAULT:
             return frame
@@ -286,7 +290,7 @@ async def ethernet_boundaries(env, routes, traffic, rng, errors):
 async def fractional_intervals(env, routes, traffic, rng, port, errors):
     """Minimum intervals of 10.5 and 37.25 ns on a route shared by two
     ports. The first frame meets a stored time equal to its full start time
-    or one unit above it, and the second follows a whole number of cycles
+    or one unit above it, and the second starts a whole number of cycles
     later, just short of the interval or just past it."""
     other = (port + 1 + rng.randrange(NUM_ETH - 1)) % NUM_ETH
     first_index, second_index = PORT_ETH0 + port, PORT_ETH0 + other
@@ -298,9 +302,11 @@ async def fractional_intervals(env, routes, traffic, rng, port, errors):
         await set_profile(env, 11, (RATE_INTERVAL, interval, 0))
         enough = -(-interval // CYCLE_TIME)
         for beyond, gap in ((0, enough - 1), (0, enough), (1, enough - 1)):
+            # Commits of two ports interleave in any order, so the second
+            # frame is made long enough to end after the first is decided.
             size = rng.randrange(60, 120)
             first = default_frame(env, traffic, port, size)
-            second = default_frame(env, traffic, other, size)
+            second = default_frame(env, traffic, other, size + 8 * (DECISION_CYCLES // 3 + 1))
             start, full = await planned_inside_ns(env)
             await routes.restart_default(first_index, action, rate_time=full + beyond)
             await env.install(TBL_TGT_DEFAULT, second_index, 0, action, new_state=False)
