@@ -258,56 +258,69 @@ the same logic has 49.9 ps.
 Unit runs
 ---------
 
-The buffer and the ingress were last synthesized alone with
-``make synth UNIT=buf`` and ``make synth UNIT=ing`` on two threads at high
-effort.
+Each unit was last synthesized alone with ``make synth UNIT=<unit>`` on two
+threads. A unit run times the unit's ports against the same 30 % budget as
+the full design, so its figures differ from the unit's row above.
 
 .. list-table::
    :header-rows: 1
 
-   * - figure
-     - ``cvy_buf``
-     - ``cvy_ing``
-   * - cells
+   * - unit
+     - cells
+     - registers
+     - worst setup slack (ps)
+     - least-slack path
+   * - ``cvy_buf``
      - 12,102
-     - 97,966
-   * - registers
      - 2,499
-     - 25,581
-   * - cell and macro area
-     - 70,486 um\ :sup:`2`
-     - 19,708 um\ :sup:`2`
-   * - macros
-     - 83: 64 ``fakeregfile_128x64``, 2 ``fakeram7_2048x39``,
-       1 ``fakeram7_128x64``, 16 ``fakeram7_256x256``
-     - 65 ``fakeregfile_32x46``
-   * - worst setup slack
-     - 236.1 ps
-     - 214.6 ps
-   * - total negative slack
-     - 0.0 ps
-     - 0.0 ps
+     - 236.1
+     - cell write data
+   * - ``cvy_csr``
+     - 52,959
+     - 13,481
+     - 0.8
+     - counter bank forwarding
+   * - ``cvy_lkp``
+     - 72,116
+     - 17,945
+     - 8.1
+     - hashed key into the exact table's RAM address
+   * - ``cvy_ing``
+     - 98,038
+     - 25,580
+     - 49.9
+     - ``g_chan[0]`` store phase logic
+   * - ``cvy_mac``
+     - 114,743
+     - 18,786
+     - 95.9
+     - ``lane_plain`` from the calendar
+   * - ``cvy_sta``
+     - 368,614
+     - 97,148
+     - 59.6
+     - state forwarding into the modify stage
+   * - ``cvy_rel``
+     - 241,908
+     - 55,516
+     - 5.1
+     - time port into the take decision
+   * - ``cvy_egr``
+     - 656,168
+     - 157,529
+     - 34.6
+     - chunk state into the descriptor FIFO read
 
-The ingress meets the clock with 214.6 ps to spare, on ``ing_cell_wr_data``
-from the state of a store. The record queues have 223.4 ps, the tunnel
-splitter 237.1 ps and the phase logic of the stores
-(``g_chan[*].u_chan.u_store.phase_from[*]``) 240.7 ps. The tunnel and store
-paths missed the clock by up to 27.5 ps before three changes:
-
-- The saved key and the PDU message fields are loaded from the record's own
-  bits instead of ``key_now`` and the phase decode. Their wide loads had put
-  nets of 30 to 79 loads in the middle of the phase logic, and the timing
-  report times such nets unbuffered.
-- The abort grant comes from a registered turn, as the descriptor grant
-  does, so the phase logic of one store no longer reaches the state of
-  another through a round robin.
-- The tunnel splitter compares both candidate positions of a header or of
-  the PDU count, and ``t_hdr_new`` or ``tun_start_s4`` then picks a result.
-
-The counts of a record queue take the late push as a select between two
-sums. In the full design, before that change, the path from the record
-stage of an Ethernet port (``u_rec.beat_index_s7``) to the count of its
-queue had the least slack of the ingress, 15.8 ps.
+The MAC unit's slot now adds the first round key and selects the operation
+in its own register stage, so the first S-boxes see only registers and the
+chain value, and the candidate distance forms its upper half for both
+carries. Paths into the first round went from 242.5 ps to 500.0 ps. The
+CAN adapter of the ingress loads its beat and header registers without
+``can_rx_valid`` in their enables, which took the header stamp from 375.3 ps
+to 697.0 ps. The egress output stage is a two-entry queue with pointers of
+its own, the Ethernet descriptor request leaves from a register, the CAN
+queue's compare flags are registered a cycle earlier and the beat FIFO's
+stop flag is a register; its run went from -0.4 ps to 34.6 ps.
 
 Layout
 ------
@@ -333,7 +346,8 @@ whose synthesis misses the clock is not laid out.
    * - clock
      - 1,667 ps
    * - port delays
-     - max 500.1 ps and min 0 on every input and output, as in synthesis
+     - max 500.1 ps on every input and output, as in synthesis; min
+       150 ps on every input but ``rst_n`` (0) and -150 ps on every output
    * - floorplan
      - 40 % core utilization, aspect ratio 1, 2 um core margin, the
        platform's macro halo and power grid
@@ -341,9 +355,19 @@ whose synthesis misses the clock is not laid out.
      - ``rst_n`` of a unit comes from the reset synchronizer of the top, so
        it is timed as data, recovery and removal included
 
-The minimum port delay of 0 makes each unit cover its own clock-tree latency
-with hold buffers behind its inputs. Most cells that layout adds are these
-buffers.
+A register that drives a port of a unit is clocked through the clock tree of
+its own unit, so its data changes no earlier than about one insertion delay
+after the ideal clock edge. Every input therefore has a minimum delay of
+150 ps, and every output must hold its value for 150 ps after the edge. The
+two minimums add up to zero, so on every path between two units the hold
+checks of the driving and the receiving unit together cover the difference
+between their clock trees, whatever the value. The value lies below the
+earliest output change of every unit at the fast corner (195 ps), so a
+driving unit needs no buffers at its outputs. The split relies on the top
+delivering the clock to every unit at the same time, and the top's own
+registers and pins that drive a unit must hold their outputs for 150 ps as
+well. ``rst_n`` keeps a minimum delay of 0, because the reset synchronizer
+of the top is not laid out with this split.
 
 The platform's RAM views put M4 power rails 0.048 um from the macro edge,
 next to the signal pins, and start the ``fakeram7`` blockage at the edge
@@ -398,12 +422,12 @@ the RTL with ``make equiv UNIT=<unit> EQ_NETLIST=<routed netlist>``.
      - 44.2 / 20.7
      - proved
    * - ``cvy_ing``
-     - 126,298
+     - 118,800
      - 65
-     - 45 %
+     - 44 %
      - every net, 0
-     - 41.3 / 379.4
-     - 52.1 / 6.7
+     - 107.1 / 486.1
+     - 53.0 / 12.1
      - proved
    * - ``cvy_mac``
      - 129,489
@@ -421,22 +445,32 @@ the RTL with ``make equiv UNIT=<unit> EQ_NETLIST=<routed netlist>``.
      - 139.2 / 692.7
      - 50.1 / 8.5
      - proved
+   * - ``cvy_sta``
+     - 552,019
+     - 202
+     - 47 %
+     - every net, 0
+     - 23.0 / 633.5
+     - 15.9 / 12.8
+     - proved
 
-The order and state unit (583,674 cells, 202 macros, 47 % utilization,
-2,219 s) is routed with no router violation and meets hold at both corners
-(17.3 ps slow, 3.3 ps fast) and setup at the fast corner (630.7 ps), but
-misses setup at the slow corner by 37.4 ps. The failing paths start at
-input ports (``mac_req_room``) and pass a chain of about 300 ps of hold
-buffers before their logic. Those buffers are there because the SDC gives
-every input a minimum delay of 0 while the unit's own clock tree is about
-300 ps deep. A neighbour's register sees the same tree, so the minimum
-input delay should carry that latency. The SDC has not been changed for it.
+The buffer, register, lookup, MAC and release units were laid out with a
+minimum port delay of 0. With that setting the order and state unit missed
+setup at the slow corner by 37.4 ps, on paths from ``mac_req_room`` behind
+hold buffers that covered the whole clock tree of the unit. With the port
+delays above, its hold buffers fell from 158,684 to 127,457 and the paths
+from this port pass. Most of the remaining buffers cover the skew of the
+unit's own clock tree (290 ps to 580 ps at the slow corner). The ingress
+and the order and state unit were laid out on their RTL before this
+release's last changes (the CAN adapter's data registers, and the order and
+state unit's re-prediction rule), the MAC unit before its slot change.
 
 The release unit first missed hold at the fast corner by 0.1 ps, because
 hold repair worked to a margin of 0 and routing then moved the path. The
 configuration now repairs hold to a margin of 10 ps
 (``HOLD_SLACK_MARGIN``), and the release unit passes with it (see the
-table). The five units before it were laid out with a margin of 0.
+table). The buffer, register, lookup and MAC units were laid out with a
+margin of 0.
 
 The egress is not laid out. Its own synthesis run gives -0.4 ps (from
 ``u_out.reset_beat`` to the reset sideband register of an Ethernet output),
