@@ -274,7 +274,7 @@ the full design, so its figures differ from the unit's row above.
      - 12,102
      - 2,499
      - 236.1
-     - cell write data
+     - reference count sum into the free flag
    * - ``cvy_csr``
      - 52,959
      - 13,481
