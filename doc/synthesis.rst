@@ -422,20 +422,20 @@ the RTL with ``make equiv UNIT=<unit> EQ_NETLIST=<routed netlist>``.
      - 44.2 / 20.7
      - proved
    * - ``cvy_ing``
-     - 118,800
+     - 119,415
      - 65
      - 44 %
      - every net, 0
-     - 107.1 / 486.1
-     - 53.0 / 12.1
+     - 91.8 / 478.4
+     - 55.9 / 2.7
      - proved
    * - ``cvy_mac``
-     - 129,489
+     - 125,214
      - 28
-     - 44 %
+     - 43 %
      - every net, 0
-     - 203.6 / 702.6
-     - 46.7 / 8.2
+     - 319.8 / 724.5
+     - 40.7 / 13.1
      - proved
    * - ``cvy_rel``
      - 340,361
@@ -453,6 +453,14 @@ the RTL with ``make equiv UNIT=<unit> EQ_NETLIST=<routed netlist>``.
      - 23.0 / 633.5
      - 15.9 / 12.8
      - proved
+   * - ``cvy_egr``
+     - 802,929
+     - 20
+     - 46 %
+     - every net, 0
+     - -98.3 / 630.4
+     - 50.3 / 12.4
+     - not run
 
 The buffer, register, lookup, MAC and release units were laid out with a
 minimum port delay of 0. With that setting the order and state unit missed
@@ -460,10 +468,13 @@ setup at the slow corner by 37.4 ps, on paths from ``mac_req_room`` behind
 hold buffers that covered the whole clock tree of the unit. With the port
 delays above, its hold buffers fell from 158,684 to 127,457 and the paths
 from this port pass. Most of the remaining buffers cover the skew of the
-unit's own clock tree (290 ps to 580 ps at the slow corner). The ingress
-and the order and state unit were laid out on their RTL before this
-release's last changes (the CAN adapter's data registers, and the order and
-state unit's re-prediction rule), the MAC unit before its slot change.
+unit's own clock tree (290 ps to 580 ps at the slow corner). The MAC unit,
+the ingress and the egress were laid out on the RTL of this release, the
+order and state unit on its RTL before the re-prediction change, and the
+other units on their RTL before the last timing changes of the MAC unit,
+the ingress and the egress, which do not touch them. The ingress keeps
+2.7 ps of hold at the fast corner, below the repair margin, because routing
+moved the path after the repair.
 
 The release unit first missed hold at the fast corner by 0.1 ps, because
 hold repair worked to a margin of 0 and routing then moved the path. The
@@ -472,7 +483,13 @@ configuration now repairs hold to a margin of 10 ps
 table). The buffer, register, lookup and MAC units were laid out with a
 margin of 0.
 
-The egress is not laid out. Its own synthesis run gives -0.4 ps (from
-``u_out.reset_beat`` to the reset sideband register of an Ethernet output),
-so ``make pnr`` stops before its layout. The routed netlist of the order
-and state unit was not checked for equivalence.
+The egress (656,168 cells before layout, the largest unit) is routed clean
+but misses setup at the slow corner by 98.3 ps (total -916.2 ps), on paths
+from the template configuration inputs (``cfg_tpl_ip_dst``) through a
+17-stage carry chain into ``u_prep.base_b_s1``. Its clock tree is 430 ps to
+520 ps deep at the slow corner, so hold repair put about 455 ps of buffers
+behind the input and 353 ps in front of the register, and setup had 71.9 ps
+to spare before the second hold repair after global routing, which no setup
+repair follows. Registering the configuration inputs before the adder would
+take the path off the port. The routed netlist of the egress was not checked
+for equivalence. The layout took 76 minutes and 11.4 GB.
