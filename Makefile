@@ -64,6 +64,7 @@ help:
 	@echo "make lint                        Verilator and slang on every file list"
 	@echo "make elab                        synthesis front end on the whole design"
 	@echo "make gls [GLS_NETLIST=<file>]    gate-level simulation of the netlist of make synth"
+	@echo "         [GLS_UNIT=<unit>]       (that unit's netlist among the RTL of the others)"
 	@echo "make ci                          lint, elab, test and mutants"
 	@echo "make mutants                     mutation runs of units $(MUTANT_UNITS)"
 	@echo "make mutant-proofs               equivalence proofs of the waived mutation rows"
@@ -390,7 +391,8 @@ run-pnr-%:
 # gate-level simulation of the netlist of make synth, from unknown values:
 # the reset test of dv/gls and one top-level test with its testbench as is.
 # The bound checkers are left out, because the signals they name are gone
-# from the netlist.
+# from the netlist. GLS_UNIT=<unit> takes that unit's module out of the
+# netlist and runs it among the RTL of the other units.
 
 GLS_NETLIST ?= $(BUILD)/synth/top/netlist.v
 GLS_CELLS := $(sort $(wildcard $(ASAP7)/verilog/stdcell/*RVT*.v)) $(ASAP7)/verilog/stdcell/empty.v
@@ -403,26 +405,37 @@ gls_module_ethertype_not_tunnel := test_routing
 gls_path_ethertype_not_tunnel := dv/top
 gls_filter_ethertype_not_tunnel := test_ethertype_not_tunnel
 
+gls_dir = $(BUILD)/gls$(if $(GLS_UNIT),/$(GLS_UNIT))
+gls_unit_netlist = $(BUILD)/gls/$(GLS_UNIT)/cvy_$(GLS_UNIT).v
+gls_design = $(if $(GLS_UNIT),$(gls_unit_netlist) rtl/cvy_top.f,$(GLS_NETLIST))
+
 # the cell models come last, so their timescale does not carry into the
 # netlist and the testbench
-gls_sources = $(GLS_NETLIST) dv/top/tb_top.sv dv/models/models.f $(GLS_CELLS)
+gls_sources = $(gls_design) dv/top/tb_top.sv dv/models/models.f $(GLS_CELLS)
 
 .PHONY: gls
 gls:
+	$(if $(filter-out $(RTL_UNITS),$(GLS_UNIT)),$(error GLS_UNIT is one of $(RTL_UNITS)))
 	@$(MAKE) --no-print-directory -k -j $(JOBS) -O $(addprefix run-gls-,$(GLS_RUNS)) || true
-	@$(RESULTS) --total --error-pattern '$(SIM_ERROR_PATTERN)' $(addprefix $(BUILD)/gls/,$(GLS_RUNS))
+	@$(RESULTS) --total --error-pattern '$(SIM_ERROR_PATTERN)' $(addprefix $(gls_dir)/,$(GLS_RUNS))
 
-run-gls-%: run = $(BUILD)/gls/$*
-run-gls-%: venv-ready
+$(gls_unit_netlist): $(GLS_NETLIST) scripts/gls_unit.py rtl/top/cvy_top.v
+	@mkdir -p $(@D)
+	@echo "gls $(GLS_UNIT): cvy_$(GLS_UNIT) out of $(GLS_NETLIST)"
+	@python3 scripts/gls_unit.py $(GLS_NETLIST) $(GLS_UNIT) rtl/top/cvy_top.v $@
+
+run-gls-%: run = $(gls_dir)/$*
+run-gls-%: venv-ready $(if $(GLS_UNIT),$(gls_unit_netlist))
 	@rm -rf $(run) && mkdir -p $(run)
 	@$(call require,rtl/include $(gls_sources) $(gls_path_$*)/$(gls_module_$*).py,$(run)/sim.log)
 	@$(call file_list,$(gls_sources),$(run))
-	@echo "gls $*: $(GLS_NETLIST) on the simulator, seed $(SEED)"
+	@$(if $(GLS_UNIT),sed -i '\#^rtl/$(GLS_UNIT)/cvy_$(GLS_UNIT)\.v$$#d' $(run)/files.f)
+	@echo "gls $*: $(if $(GLS_UNIT),cvy_$(GLS_UNIT) of )$(GLS_NETLIST) on the simulator, seed $(SEED)"
 	@start=$$(date +%s); \
 	$(call run_logged,$(run),env COCOTB_TEST_FILTER='$(gls_filter_$*)' \
 	  $(call cocotb_env,tb_top,$(gls_module_$*),$(run),$(gls_path_$*)) \
-	  $(call sim_gls,tb_top,$(run)/files.f,$(SEED))); \
-	echo "gls $*: $$(( $$(date +%s) - start )) s" | tee $(run)/time.txt
+	  /usr/bin/time -o $(run)/memory.txt -f 'peak %M kB' $(call sim_gls,tb_top,$(run)/files.f,$(SEED))); \
+	echo "gls $*: $$(( $$(date +%s) - start )) s, $$(cat $(run)/memory.txt 2> /dev/null)" | tee $(run)/time.txt
 run-gls-%: RUN_TIMEOUT = $(GLS_TIMEOUT)
 
 # equivalence of each unit's netlist with its RTL, smallest unit first. The

@@ -843,13 +843,129 @@ they name are gone from the netlist. Two runs make up the target:
 - ``test_routing.test_ethertype_not_tunnel``, the top-level test as it is,
   with its expected values from the model.
 
-The full-design netlist of 1.56 million cells did not fit this machine's
+The full-design netlist of 1.56 million cells does not fit this machine's
 memory in the simulator: both runs were stopped by the system after 135 s
-and 983 s, at 10 GB and over 12 GB, before simulated time began. The runs
-that were made put one unit's netlist among the RTL of the others. With the
-register unit's netlist, ``test_ethertype_not_tunnel`` passed and
-``test_reset_x`` found the Ethernet ``tkeep``, ``tlast`` and ``tuser``
-unknown for three cycles after reset, because the egress output register
-was not reset. Those bits are now reset, and ``test_reset_x`` passes on
-the RTL of the whole design (``make run-gls-reset_x GLS_NETLIST=rtl/cvy_top.f``).
-It was not run again on a netlist.
+and 983 s, at 10 GB and over 12 GB, before simulated time began. The
+netlist is therefore run one unit at a time::
+
+   make gls GLS_UNIT=csr            # optional: GLS_NETLIST=<file>
+
+which takes module ``cvy_csr`` out of the netlist, in which synthesis keeps
+every unit as a module of its own, and runs it in place of the unit's RTL,
+with the RTL top and the RTL of the other units. The module is written to
+``gls/csr/cvy_csr.v`` in the build folder and the two runs to
+``gls/csr/reset_x/`` and ``gls/csr/ethertype_not_tunnel/``. Each run
+folder holds ``files.f``, in which the unit's RTL top file is replaced by
+the module, and ``time.txt`` with the run time and the peak memory of the
+simulator.
+
+Synthesis optimizes across the unit boundaries, so the module does not
+have the ports of the RTL unit. Its ports are matched to the RTL top as
+follows:
+
+- Ports that synthesis split into single bits (``\time_ns[0]`` and so on)
+  are gathered into vectors again, as wide as their highest bit. A bit that
+  synthesis removed is left unconnected, and an output that ends below the
+  top bit of the RTL port drives 0 above it, as Verilog port connections
+  do.
+- Inputs that synthesis added (``_port0_`` and so on) carry a tie cell or
+  a copy of another unit's output bit. They are tied to that constant or
+  driven by name from the other unit's port in the RTL top.
+- Ports that synthesis removed are kept as unconnected inputs, so the RTL
+  top still connects. A removed output was either unused by its readers or
+  constant for them. An RTL reader sees it unknown, so an unknown output
+  found in such a run is traced back before it is taken as a netlist
+  fault.
+
+The runs below took each unit's module from the netlist of ``make synth``
+of the committed design. Each row comes from ``make gls GLS_UNIT=<unit>``,
+which runs the two tests of a unit side by side, and the time and memory
+are those of the run's ``time.txt``. Cells are those of the unit in the
+synthesis summary, macros included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - netlist cells
+     - test
+     - result
+     - run time
+     - peak memory
+   * - buf
+     - 11,318
+     - ``test_reset_x``
+     - passed
+     - 53 s
+     - 0.7 GB
+   * - buf
+     - 11,318
+     - ``test_ethertype_not_tunnel``
+     - passed
+     - 96 s
+     - 0.8 GB
+   * - csr
+     - 53,075
+     - ``test_reset_x``
+     - passed
+     - 426 s
+     - 1.7 GB
+   * - csr
+     - 53,075
+     - ``test_ethertype_not_tunnel``
+     - passed
+     - 692 s
+     - 1.7 GB
+   * - lkp
+     - 70,716
+     - ``test_reset_x``
+     - passed
+     - 324 s
+     - 1.8 GB
+   * - lkp
+     - 70,716
+     - ``test_ethertype_not_tunnel``
+     - passed
+     - 617 s
+     - 1.9 GB
+   * - ing
+     - 95,148
+     - ``test_reset_x``
+     - passed
+     - 948 s
+     - 1.9 GB
+   * - ing
+     - 95,148
+     - ``test_ethertype_not_tunnel``
+     - passed
+     - 1,279 s
+     - 1.9 GB
+   * - mac
+     - 121,600
+     - ``test_reset_x``
+     - passed
+     - 684 s
+     - 1.9 GB
+   * - mac
+     - 121,600
+     - ``test_ethertype_not_tunnel``
+     - passed
+     - 916 s
+     - 2.0 GB
+   * - rel
+     - 205,904
+     - ``test_reset_x``
+     - passed
+     - 1,477 s
+     - 4.5 GB
+   * - rel
+     - 205,904
+     - ``test_ethertype_not_tunnel``
+     - failed, stopped at the 2,100 s limit of the run
+     - 2,100 s
+     - not recorded
+
+The ``rel`` run of ``test_ethertype_not_tunnel`` was stopped by its time
+limit (``GLS_TIMEOUT=2100``) and counts as failed, so it is to be run
+again with the default limit. The order and state unit (``sta``, 363,797
+cells) and the egress unit (``egr``, 640,428 cells) were not run.
