@@ -14,7 +14,7 @@ from cvy_model import (RATE_BYTES, RATE_INTERVAL, RATE_OFF, RATE_PDUS, REG_PORT_
                        delay_reg, drop_cnt_reg, port_reg, st_cmd)
 from cvy_routes import Routes, Sender, configure_tunnels, default_kind, key_kind, random_sec_profiles, \
     random_template
-from cvy_release import LEAD_CYCLES, NEW_EPOCH_CYCLES, STEP_CYCLES, Copy, UnitWatch, due_cycle
+from cvy_release import LEAD_CYCLES, NEW_EPOCH_CYCLES, STEP_CYCLES, UnitWatch, due_cycle
 from cvy_scenarios import bursty_ready, random_ready, seeded
 from cvy_secure import FRESH_MASK, candidate, distance, split
 from cvy_tables import (HIT_NONE, KEY_FORCED_MASK, NUM_CAN, NUM_DEFAULT, NUM_KEY, PORT_ETH0, Action,
@@ -649,25 +649,7 @@ class MixedBench:
         """Every delayed copy with the cycle it is due, from the commit,
         release and enqueue watch."""
         watch = self.watch
-        steps = sorted(self.env.step_cycles)
-        arrival = watch.immediate_latency()
-        copies = []
-        errors = []
-        for outcome in watch.outcomes:
-            if not outcome.accepted or not outcome.delayed:
-                continue
-            if outcome.out_cycle is None:
-                errors.append("source %d: delayed frame ending at %s never left the commit"
-                              % (outcome.source, outcome.end))
-                continue
-            due, cause = watch._reference(outcome, steps, arrival)
-            for egress in outcome.deliveries:
-                if egress not in outcome.enq:
-                    errors.append("source %d: delayed frame ending at %s never entered egress %d"
-                                  % (outcome.source, outcome.end, egress))
-                    continue
-                copies.append(Copy(egress, due, outcome.enq[egress] - due, cause, outcome))
-        return copies, errors
+        return watch.delayed_copies(self.env.step_cycles, watch.immediate_latency())
 
     @staticmethod
     def release_limits(copies):

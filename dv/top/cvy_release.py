@@ -381,13 +381,9 @@ class UnitWatch:
                 if steps and outcome.end_cycle < steps[-1]:
                     outcome.due = None
 
-    def release_check(self, steps=(), arrival_latency=0):
-        """Release error of every delayed copy at its enqueue, from the cycle
-        it is due to the cycle it entered its egress queue. Returns the
-        copies and the errors. A copy is a Copy; allowed is the bound of the
-        specification, strict the bound without the lead, the step and the
-        source group terms, and beyond tells that a load limit was passed
-        around it, where no bound applies."""
+    def delayed_copies(self, steps=(), arrival_latency=0):
+        """Every delayed copy with the cycle it is due and its error at the
+        enqueue, and an error for each copy that never got there."""
         steps = sorted(steps)
         copies = []
         errors = []
@@ -401,10 +397,20 @@ class UnitWatch:
             due, cause = self._reference(outcome, steps, arrival_latency)
             for egress in outcome.deliveries:
                 if egress not in outcome.enq:
-                    errors.append("source %d: delayed frame ending at %d never entered egress %d"
+                    errors.append("source %d: delayed frame ending at %s never entered egress %d"
                                   % (outcome.source, outcome.end, egress))
                     continue
                 copies.append(Copy(egress, due, outcome.enq[egress] - due, cause, outcome))
+        return copies, errors
+
+    def release_check(self, steps=(), arrival_latency=0):
+        """Release error of every delayed copy at its enqueue, from the cycle
+        it is due to the cycle it entered its egress queue. Returns the
+        copies and the errors. A copy is a Copy; allowed is the bound of the
+        specification, strict the bound without the lead, the step and the
+        source group terms, and beyond tells that a load limit was passed
+        around it, where no bound applies."""
+        copies, errors = self.delayed_copies(steps, arrival_latency)
         self._allowances(copies)
         for copy in copies:
             outcome = copy.outcome
