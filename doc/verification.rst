@@ -961,11 +961,19 @@ synthesis summary, macros included.
    * - rel
      - 205,904
      - ``test_ethertype_not_tunnel``
-     - failed, stopped at the 2,100 s limit of the run
-     - 2,100 s
-     - not recorded
+     - passed
+     - 2,410 s
+     - 4.6 GB
+   * - sta
+     - 363,797
+     - ``test_reset_x``
+     - passed
+     - 1,679 s
+     - 5.3 GB
 
-The ``rel`` run of ``test_ethertype_not_tunnel`` was stopped by its time
-limit (``GLS_TIMEOUT=2100``) and counts as failed, so it is to be run
-again with the default limit. The order and state unit (``sta``, 363,797
-cells) and the egress unit (``egr``, 640,428 cells) were not run.
+A first ``rel`` run of ``test_ethertype_not_tunnel`` under a shortened
+limit (``GLS_TIMEOUT=2100``) was stopped and counted as failed, and the
+run in the table used the default limit. The order and state unit's
+netlist is of its RTL before the re-prediction change, and its
+``test_ethertype_not_tunnel`` run had not finished. The egress unit
+(``egr``, 640,428 cells) was not run.
