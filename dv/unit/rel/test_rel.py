@@ -950,29 +950,14 @@ def late_errors(bench):
     earlier that is still waiting then. An outcome decided with less than
     the lead may be kept until an outcome due 150 ns after its decision
     would leave by the same rule."""
-    errors = []
+    errors, released = released_once(bench)
     rows = defaultdict(list)
-    for item in bench.outcomes:
-        held = item.delayed and item.stamp_epoch == bench.epochs[item.edge + 1]
+    for port, due_edge, at, item in released:
         due = item.stamp + bench.delays[item.klass]
         decided = bench.times[item.edge]
-        due_edge = bench.due_edge(item)[0] if held else None
-        short = held and due - decided < LEAD_NS
+        short = due - decided < LEAD_NS
         bound_edge = edge_reaching(bench, item.edge, decided + LEAD_NS) if short else None
-        for port in item.ports():
-            got = bench.seen.pop((item.ident, port), [])
-            if len(got) != 1:
-                errors.append(f"outcome {item.ident} (lead {due - decided}) at egress {port} enqueued {len(got)} times")
-                continue
-            at, entry = got[0]
-            if entry != item.entry:
-                errors.append(f"outcome {item.ident} at egress {port} changed to {entry:x}")
-            if held and (due_edge is None or at < due_edge):
-                errors.append(f"outcome {item.ident} at egress {port} released at {at}, due {due_edge}")
-            elif held:
-                rows[port].append((item, due - decided, due_edge, bound_edge, at))
-    for key, got in bench.seen.items():
-        errors.append(f"unexpected enqueue of {key[0]} at egress {key[1]}, {len(got)} times")
+        rows[port].append((item, due - decided, due_edge, bound_edge, at))
 
     late = []
     behind = 0
