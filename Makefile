@@ -101,6 +101,11 @@ unit_inputs = rtl/lib/lib.f $(wildcard rtl/lib/lib_chk.f) \
 	$(if $(filter rtl,$(call unit_kind,$(1))),rtl/$(1)/$(1).f rtl/$(1)/$(1)_chk.f) \
 	$(wildcard dv/unit/$(1)/sources.f dv/unit/$(1)/tb_$(1).sv)
 unit_top = $(if $(wildcard dv/unit/$(1)/tb_$(1).sv),tb_$(1),cvy_$(1))
+# test_<unit> first, then any other test module of the folder
+comma := ,
+empty :=
+space := $(empty) $(empty)
+unit_modules = $(subst $(space),$(comma),$(strip test_$(1) $(filter-out test_$(1),$(basename $(notdir $(wildcard dv/unit/$(1)/test_*.py))))))
 
 # $(call file_list,INPUTS,RUN_DIR): one flat list, every file once
 file_list = python3 scripts/filelist.py $(2)/files.f +incdir+rtl/include $(1)
@@ -127,7 +132,7 @@ run-unit-%: venv-ready
 	else \
 	  $(call file_list,$(call unit_inputs,$*),$(run)); \
 	  echo "unit $*: $(call unit_top,$*) on the simulator, seed $(SEED)"; \
-	  $(call run_logged,$(run),env $(call cocotb_env,$(call unit_top,$*),test_$*,$(run),dv/unit/$*) \
+	  $(call run_logged,$(run),env $(call cocotb_env,$(call unit_top,$*),$(call unit_modules,$*),$(run),dv/unit/$*) \
 	    $(call sim_cocotb,$(call unit_top,$*),$(run)/files.f,$(SEED)) $(call random_init,$(call unit_top,$*))); \
 	fi
 
@@ -177,7 +182,7 @@ run-unit-verilator-%: venv-ready
 	  -LDFLAGS "-Wl,-rpath,$(COCOTB_LIB_DIR) -L$(COCOTB_LIB_DIR) -lcocotbvpi_verilator" \
 	  -f $(run)/files.f $(COCOTB_SHARE)/lib/verilator/verilator.cpp > $(run)/build.log 2>&1 \
 	  || { tail -n 40 $(run)/build.log; exit 1; }
-	@$(call run_logged,$(run),env $(call cocotb_env,$(call unit_top,$*),test_$*,$(run),dv/unit/$*) \
+	@$(call run_logged,$(run),env $(call cocotb_env,$(call unit_top,$*),$(call unit_modules,$*),$(run),dv/unit/$*) \
 	  $(run)/obj/Vtop $(call verilator_run_flags,$(run)))
 	@if [ -f $(run)/coverage.dat ]; then \
 	  verilator_coverage --annotate $(run)/annotated $(run)/coverage.dat | grep -E '^ +(line|branch) ' || true; fi
