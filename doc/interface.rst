@@ -443,7 +443,8 @@ Each bus has a queue of 32 frames, sent lowest priority value first and in
 arrival order among equal values. The priority value is 30 bits: a standard
 frame has ``{id[10:0], 0, 18'b0}`` and an extended frame ``{id[28:18], 1,
 id[17:0]}``, which is the bus arbitration order. A frame that finds the
-queue full is dropped for that bus as egress full.
+queue full is dropped for that bus as egress full. A stalled bus keeps its
+queue's 32 frames and the frame it is sending.
 
 Ethernet transmit queues
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -454,17 +455,20 @@ that finds its queue full is dropped for that port as egress full. The
 port is paced to ``PORT_SPEED`` Gb/s: a frame of ``L`` bytes as sent
 (after padding) occupies ``(L + 24) * 8 / PORT_SPEED`` ns, counting the FCS
 and 20 bytes of preamble and gap, and the next frame does not start earlier.
+A new ``PORT_SPEED`` applies from the second cycle after the cycle that
+writes it, also to the rest of the time of a frame already started.
 
 Tunnel packing
 ~~~~~~~~~~~~~~
 
 CAN PDUs sent to Ethernet port ``p`` are collected by that port's packer in
 the order they reach it. When ``TUN_CTRL.PACK[p]`` is set, the open frame
-is closed when the next PDU would take the frame past 32 PDUs or its
-Ethernet payload past 1,500 bytes (the payload is the tunnel payload, plus
-28 bytes of IPv4 and UDP header in UDP encapsulation), when ``TUN_FLUSH``
-nanoseconds have passed since its first PDU, or at a time step. When packing
-is off, every PDU is sent in a frame of its own. A closed frame enters class
+is closed when the next PDU would take its Ethernet payload past 1,500
+bytes (the payload is the tunnel payload, plus 28 bytes of IPv4 and UDP
+header in UDP encapsulation), when ``TUN_FLUSH`` nanoseconds have passed
+since its first PDU, or at a time step. A frame that holds 32 PDUs, or has
+no room for another PDU header, is closed at once. When packing is off,
+every PDU is sent in a frame of its own. A closed frame enters class
 queue ``TPL_CTRL.CLASS``. A frame that finds that queue full is dropped,
 which counts one egress-full drop for each of its PDUs.
 
@@ -563,7 +567,7 @@ Checks at commit
 The checks of a PDU at commit are taken in this order, and the first that
 fails gives its drop reason:
 
-#. the ingress reason (RX error, tunnel format, length);
+#. the ingress reason (RX error, then length, then tunnel format);
 #. no route;
 #. route replaced;
 #. secured PDU too short;
@@ -600,6 +604,13 @@ gives way while a held frame at its egress is due within 14 ns, so it can
 wait up to nine cycles longer. At a time step every held frame is released
 at once, and a frame whose stamps carry an older epoch is released on
 arrival.
+
+From its egress queue a frame reaches its port after a fixed latency when
+its egress is idle and nothing else reads the frame buffer. The egresses
+and the MAC unit share the buffer's read ports, and a cell read gives way
+to an ingress write to the same bank, so the frame can be later by up to
+one cycle for each read that other egresses and the MAC unit make at the
+same time and for each such write.
 
 The release unit needs each decision at least 150 ns before the frame is
 due (the lead). A frame decided within the decision bound of 192 cycles
@@ -760,7 +771,7 @@ honored on read-write (RW) registers and on ``KEY_VALUE``.
      - TUN_FLUSH
      - RW
      - 10000
-     - flush timeout in ns
+     - 31:0 flush timeout in ns
    * - 0x0028
      - TUN_CTRL
      - RW
@@ -870,8 +881,8 @@ honored on read-write (RW) registers and on ``KEY_VALUE``.
      - DELAY
      - RW
      - 500 * 2^k, at most 20000
-     - delay of class ``k`` (0 to 7) in ns, used as 500 below 500 and as
-       20000 above 20000
+     - 31:0 delay of class ``k`` (0 to 7) in ns, used as 500 below 500 and
+       as 20000 above 20000
    * - 0x0300 + 0x10 n
      - RATE_MODE
      - RW
@@ -881,12 +892,12 @@ honored on read-write (RW) registers and on ``KEY_VALUE``.
      - RATE_COST
      - RW
      - 0
-     - cost in units of 2^-16 ns
+     - 31:0 cost in units of 2^-16 ns
    * - 0x0308 + 0x10 n
      - RATE_BURST
      - RW
      - 0
-     - burst in ns
+     - 31:0 burst in ns
    * - 0x0500 + 0x10 n
      - SEC_CFG
      - RW
@@ -897,7 +908,7 @@ honored on read-write (RW) registers and on ``KEY_VALUE``.
      - SEC_WINDOW
      - RW
      - 0
-     - acceptance window of security profile ``n``
+     - 31:0 acceptance window of security profile ``n``
    * - 0x0600 to 0x060C
      - KEY_VALUE0 to KEY_VALUE3
      - WO
@@ -1024,6 +1035,11 @@ hardware uses a ``MAC_LEN`` below 3 as 3 and above 16 as 16, a
 ``FRESH_LEN`` above 4 as 4, and a ``FRESH_BITS`` above eight times the
 freshness length as eight times the freshness length. The registers read
 back as written.
+
+Configuration registers (``TUN_CFG``, ``TUN_CTRL``, ``TUN_FLUSH``, the port
+and template registers, ``DELAY`` and the rate and security profiles) are
+written while no frame that uses them is in flight. A frame in flight at
+such a write can be handled under either value, or partly under each.
 
 Table commands
 ~~~~~~~~~~~~~~
@@ -1166,9 +1182,10 @@ read. A write of a state index above 4,183 gets ``pslverr`` and is ignored.
 A snapshot and a read never overlap. A write to ``CNT_SNAP`` or
 ``ROUTE_CNT_CMD`` while ``SNAP_BUSY`` or ``ROUTE_BUSY`` is high, or before
 ``STATUS.INIT_DONE``, gets ``pslverr`` and is ignored. A read of a global
-counter register while ``SNAP_BUSY`` is high returns zero with ``pslverr``
-and clears nothing. Software therefore polls ``CNT_STATUS`` after a
-snapshot and before its reads.
+counter register while ``SNAP_BUSY`` is high, or before
+``STATUS.INIT_DONE``, returns zero with ``pslverr`` and clears nothing.
+Software therefore polls ``CNT_STATUS`` after a snapshot and before its
+reads.
 
 Drop log and interrupt
 ----------------------
@@ -1270,9 +1287,11 @@ Reset and initialization
 registers return to their reset values. After reset the block initializes
 its tables, state and buffer (about 4,200 cycles) and then sets
 ``STATUS.INIT_DONE``. Until then ``CMD_BUSY`` and ``ST_BUSY`` read as one,
-because the sweeps occupy the command paths. Registers other than the
-commands work from the first cycle after reset. Receive ports accept beats
-from the cycle after ``INIT_DONE`` is set.
+because the sweeps occupy the command paths. Initialization leaves every
+table entry invalid and every route's generation, freshness and rate time
+zero. Registers other than the commands and the global counters work from
+the first cycle after reset. Receive ports accept beats from the cycle
+after ``INIT_DONE`` is set.
 
 A reset can cut a frame in both directions. After initialization each
 Ethernet receive port and each CAN bus discards beats up to and including
