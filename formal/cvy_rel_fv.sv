@@ -314,12 +314,15 @@ module cvy_rel_fv (
       assign move_current[group] = move_valid[group] && tag[DUE_TAG_W-1-:EPOCH_W] == now_epoch;
       assign move_after[group]   = !overtaken || last_after_decision < LEAD_NS;
 
+      // forgotten once due, before its due time wraps
       always @(posedge clk) begin
         if (!rst_n) begin
           last_valid[group] <= 1'b0;
         end else if (move_current[group] && !overtaken) begin
           last_valid[group] <= 1'b1;
           last_tag[group]   <= tag;
+        end else if (!last_pending) begin
+          last_valid[group] <= 1'b0;
         end
       end
     end
@@ -558,12 +561,15 @@ module cvy_rel_group_fv (
   wire overtaken = move_current && last_pending && move_step[DUE_W-1];
   wire in_order = !overtaken || last_after_store < WINDOW_NS;
 
+  // forgotten once due, before its due time wraps
   always @(posedge clk) begin
     if (!rst_n) begin
       last_valid <= 1'b0;
     end else if (move_current && !overtaken) begin
       last_valid <= 1'b1;
       last_tag   <= move_tag;
+    end else if (!last_pending) begin
+      last_valid <= 1'b0;
     end
   end
 

@@ -163,18 +163,6 @@ module cvy_rel_group_chk (
 
   wire move_current = move_valid && move_tag[DUE_TAG_W-1-:EPOCH_W] == now_epoch;
 
-  // An epoch value comes back after four steps, so the latest entry is
-  // forgotten at every step.
-  logic [EPOCH_W-1:0] last_epoch;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      last_epoch <= '0;
-    end else begin
-      last_epoch <= now_epoch;
-    end
-  end
-
   // the whole move order, and the order pushed into each release fifo
   genvar port;
   generate
@@ -189,6 +177,10 @@ module cvy_rel_group_chk (
           !last_wait[17] && last_wait != '0;
       wire overtaken = push && last_pending && $signed(move_step) < 0;
 
+      // The latest entry is dropped once it is due or of another epoch.
+      // Due times are compared modulo 2^18 ns, so a kept entry would look
+      // pending again 2^17 ns after its due time, and an epoch value comes
+      // back after four steps.
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           last_valid <= 1'b0;
@@ -196,7 +188,7 @@ module cvy_rel_group_chk (
         end else if (push && !overtaken) begin
           last_valid <= 1'b1;
           last_tag   <= move_tag;
-        end else if (now_epoch != last_epoch) begin
+        end else if (!last_pending) begin
           last_valid <= 1'b0;
         end
       end

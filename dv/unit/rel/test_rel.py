@@ -1071,3 +1071,63 @@ async def test_late_entries(dut):
     assert not errors, f"{len(errors)} errors"
     assert len(late) >= rounds + rounds // 3
     assert behind >= rounds // 4, "too few late entries waited behind entries due after them"
+
+
+@cocotb.test()
+async def test_long_gaps(dut):
+    """Frames and tunnel PDUs of the four Ethernet ports, each alone at its
+    egress, in rounds so far apart that due times compared modulo 2^18 ns
+    wrap between two moves into one release fifo."""
+    random.seed(cocotb.RANDOM_SEED + 15)
+    delays = [500] + [random.randrange(500, 8001) for _ in range(NUM_CLASS - 1)]
+    dut._log.info("delays %s", delays)
+    await reset(dut, delays)
+    bench = Bench(dut, delays)
+    frame_class = {port: random.randrange(NUM_CLASS) for port in range(16, 20)}
+    wrap = 1 << 17
+
+    def frames(group, egress, pdus):
+        """An Ethernet frame of the group's port in its fixed class, and a
+        tunnel frame of up to four PDUs of random classes, one per CAN bus of
+        the group."""
+        port = 16 + group
+        items = [bench.outcome(port, frame_class[port], 1 << egress)]
+        if pdus:
+            stamp = bench.time_ns
+            for bus in random.sample(range(4 * group, 4 * group + 4), random.randrange(1, 5)):
+                items.append(bench.outcome(port, random.randrange(NUM_CLASS), 1 << bus, stamp=stamp))
+        return items
+
+    # Frames and PDUs, then Ethernet frames alone to other egresses, then
+    # frames and PDUs into the first round's release fifos more than 2^17 ns
+    # after their entries were due. The middle round keeps each mover's own
+    # order within 2^17 ns.
+    start = bench.time_ns
+    rounds = []
+    for offset, shift, pdus in ((0, 1, True), (random.randrange(60000, 80000), 2, False),
+                                (wrap + max(delays) + random.randrange(2000, 30000), 1, True)):
+        await run_until(bench, start + offset)
+        items = [item for group in range(NUM_GROUP) for item in frames(group, 16 + (group + shift) % 4, pdus)]
+        for item in items:
+            await bench.cycle(item)
+        rounds.append(items)
+
+    # the case is built: a last-round entry that shares a release fifo with a
+    # first-round one is decided more than 2^17 ns after that one was due,
+    # and modulo 2^18 ns it looks due before it
+    pairs = 0
+    for first in rounds[0]:
+        for last in rounds[2]:
+            if first.source == last.source and first.dest == last.dest:
+                first_due = first.stamp + delays[first.klass]
+                last_due = last.stamp + delays[last.klass]
+                assert bench.times[last.edge] - first_due > wrap, "second entry within 2^17 ns"
+                assert (last_due - first_due) % (1 << 18) >= wrap, "second entry not behind modulo 2^18"
+                pairs += 1
+    assert pairs >= NUM_GROUP, "too few release fifos with two entries"
+
+    released, worst = await finish(bench, dut, max(delays) * 3 // 5 + 1000)
+    copies = sum(len(item.ports()) for items in rounds for item in items)
+    dut._log.info("release fifos with a wrapped due time: %d, held releases %d, run %d ns", pairs, released,
+                  bench.time_ns - start)
+    assert released == copies
