@@ -12,6 +12,9 @@ class Run:
     def __init__(self, folder):
         self.folder = Path(folder)
         self.tests = {}
+        # every failure message of a failed test: its results entry, then
+        # each simulator error line charged to it
+        self.messages = {}
         self.problems = []
 
     @property
@@ -39,8 +42,10 @@ def read_results(run):
         return
     for case in root.iter("testcase"):
         name = f"{case.get('classname', '')}.{case.get('name', '')}".lstrip(".")
-        if case.find("failure") is not None or case.find("error") is not None:
+        failures = case.findall("failure") + case.findall("error")
+        if failures:
             run.tests[name] = "fail"
+            run.messages[name] = [failure.get("message") or (failure.text or "").strip() for failure in failures]
         elif case.find("skipped") is not None:
             run.tests[name] = "skip"
         else:
@@ -70,7 +75,9 @@ def read_log(run, error_pattern, quiet=False):
                 if not charged:
                     run.problems.append(f"simulator error before the first test: {line.strip()}")
                     charged.add(None)
-            elif current not in charged:
+                continue
+            run.messages.setdefault(current, []).append(line.strip())
+            if current not in charged:
                 charged.add(current)
                 if run.tests.get(current) != "fail":
                     run.tests[current] = "fail"
@@ -93,8 +100,12 @@ def read_status(run):
         run.problems.append(f"simulator exited with status {status}")
 
 
-# a known failure is "<run folder name> <test name>" and its reason; it still
-# counts as failed, but alone it does not fail the target
+KNOWN = re.compile(r'(\S+)\s+(\S+)\s+"([^"]+)"\s+(\S.*)')
+
+
+# A known failure is '<run folder name> <test name> "<check>" <reason>', where
+# the check is a regular expression. It still counts as failed, but it does
+# not fail the target if every failure message of the test matches the check.
 def read_known(path):
     known = {}
     if path is None:
@@ -103,11 +114,22 @@ def read_known(path):
         line = line.strip()
         if not line or line.startswith("#"):
             continue
-        fields = line.split(None, 2)
-        if len(fields) < 3:
-            sys.exit(f"{path}:{number}: a known failure needs a run, a test and a reason")
-        known[(fields[0], fields[1])] = fields[2]
+        match = KNOWN.fullmatch(line)
+        if not match:
+            sys.exit(f'{path}:{number}: a known failure needs a run, a test, a "check" and a reason')
+        run, test, check, reason = match.groups()
+        try:
+            known[(run, test)] = (re.compile(check), reason)
+        except re.error as error:
+            sys.exit(f"{path}:{number}: check {check!r}: {error}")
     return known
+
+
+# the failure messages of a test that its check does not account for
+def unlisted(messages, check):
+    if not messages:
+        return ["no failure message"]
+    return [message for message in messages if not check.search(message)]
 
 
 def main():
@@ -130,11 +152,14 @@ def main():
 
     for run in runs:
         for name, state in sorted(run.tests.items()):
-            reason = known.get((run.folder.name, name))
-            if state == "fail" and reason:
+            check, reason = known.get((run.folder.name, name), (None, None))
+            others = unlisted(run.messages.get(name, []), check) if state == "fail" and check else None
+            if state == "fail" and check and not others:
                 print(f"KNOWN FAIL {run.folder}: {name}: {reason}")
             elif state == "fail":
                 print(f"FAIL {run.folder}: {name}")
+                if others:
+                    print(f"  listed as a known failure, but it also fails on: {others[0]}")
                 unexpected += 1
             elif reason:
                 print(f"listed as a known failure but passed: {run.folder}: {name}")

@@ -981,7 +981,7 @@ class MixedBench:
         outcomes = env.last_board.outcomes
         errors += self.check_release(outcomes, env.last_board)
         errors += self.check_release_timing()
-        errors += self.check_latency(outcomes)
+        late = self.check_latency(outcomes)
         # A key dropped for a full reorder queue never commits, which puts
         # every later commit of its source out of step with the model. No
         # queue depth is given to judge such a drop by, so each one fails.
@@ -997,7 +997,7 @@ class MixedBench:
                                  lambda index: self._route_story(index, outcomes))
         for index in sorted(self.states):
             errors += await self.check_state(index)
-        if errors:
+        if errors or late:
             errors += await self.unexpected_drops()
 
         for outcome in outcomes:
@@ -1008,4 +1008,11 @@ class MixedBench:
             errors.append("test construction: %d of %d outcomes accepted" % (accepted, len(outcomes)))
         env.log.info("%d outcomes, %d accepted, %d routes, %d snapshots", len(outcomes), accepted,
                      len(self.states), reader.snapshots)
+
+        # the decision bound fails apart from every other check, and only
+        # when they pass, so that its message tells it from them
+        for error in late:
+            env.log.error(error)
         env.finish(self.errors + errors)
+        if late:
+            raise AssertionError("decision bound: %d errors, first: %s" % (len(late), late[0]))

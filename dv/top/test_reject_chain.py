@@ -262,6 +262,15 @@ class ChainBench(Bench):
                 self.errors.append("%s, state %d: committed freshness 0x%x, the last accepted value 0x%x"
                                    % (chain.name, state, seen, expected))
 
+    def finish(self):
+        """Fails on the other checks first, then on the decision bound with a
+        message of its own, so that the two can be told apart."""
+        for error in self.late:
+            self.env.log.error(error)
+        super().finish()
+        if self.late:
+            raise AssertionError("decision bound: %d errors, first: %s" % (len(self.late), self.late[0]))
+
     def report(self, prefix, worst_by_chain):
         for group in GROUP_NAMES:
             values = [worst[group] for worst in worst_by_chain if worst[group] is not None]
@@ -292,7 +301,7 @@ async def test_reject_chain(dut):
             await bench.check_routes(chain)
     bench.report("reject_chain", worst)
     await bench.check()
-    bench.errors += bench.watch.errors + bench.late
+    bench.errors += bench.watch.errors
     bench.finish()
 
 
@@ -319,5 +328,5 @@ async def test_reject_chain_every_port(dut):
     bench.report("reject_chain_loaded", worst)
     for chain in chains:
         await bench.check_routes(chain)
-    bench.errors += bench.watch.errors + bench.late
+    bench.errors += bench.watch.errors
     bench.finish()

@@ -1,3 +1,5 @@
+import re
+
 import cocotb
 from cvy_env import NUM_ETH
 from cvy_scenarios import LoadBench, measure, release_figures
@@ -7,6 +9,8 @@ from cvy_traffic import ETHERTYPES, can_bus_ns, wire_ns
 LOAD_NS = 16000
 # share of each port's wire time taken by 64-byte frames, the rest by tunnel frames
 PLAIN_SHARE = 0.4
+# the wording of the release check for a copy enqueued after its allowance
+OVER_BOUND = re.compile(r"enqueued \d+ cycles late, ")
 
 
 async def install_routes(bench, secured):
@@ -92,7 +96,10 @@ async def test_release_load(dut):
                                                        for port_sent in sent))
 
     copies, release_errors = bench.watch.release_check()
-    errors += bench.watch.errors + release_errors
+    over_bound = [error for error in release_errors if OVER_BOUND.search(error)]
+    errors += bench.watch.errors + [error for error in release_errors if not OVER_BOUND.search(error)]
+    if len(over_bound) != sum(1 for copy in copies if not copy.beyond and copy.error > copy.allowed):
+        errors.append("test construction: the release errors over the bound do not match the late copies")
     egresses = len({copy.egress for copy in copies})
     measure(env, "release_error_load", "%s egresses=%d" % (release_figures(copies), egresses), limit="1+others")
     checked = [copy for copy in copies if not copy.beyond]
@@ -115,4 +122,11 @@ async def test_release_load(dut):
                  bench.watch.commits, bench.watch.enqueues)
     if len(classes) < len(set(delays)):
         errors.append("only %d of %d delays were exercised" % (len(classes), len(set(delays))))
+
+    # the release bound fails apart from every other check, and only when
+    # they pass, so that its message tells it from them
+    for error in over_bound:
+        env.log.error(error)
     env.finish(errors)
+    if over_bound:
+        raise AssertionError("release bound: %d errors, first: %s" % (len(over_bound), over_bound[0]))
