@@ -451,7 +451,10 @@ Ethernet transmit queues
 
 Each Ethernet port has four class queues of 32 frames, served by strict
 priority with class 3 first, and in arrival order within a class. A frame
-that finds its queue full is dropped for that port as egress full. The
+waits for at most the frame being sent and one frame fetched ahead of it
+before its class is served, and a stalled port keeps a class queue's 32
+frames, the frame it is sending and at most that one frame fetched ahead. A
+frame that finds its queue full is dropped for that port as egress full. The
 port is paced to ``PORT_SPEED`` Gb/s: a frame of ``L`` bytes as sent
 (after padding) occupies ``(L + 24) * 8 / PORT_SPEED`` ns, counting the FCS
 and 20 bytes of preamble and gap, and the next frame does not start earlier.

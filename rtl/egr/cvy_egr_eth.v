@@ -217,6 +217,7 @@ module cvy_egr_eth (
   wire [COST_W-1:0] cost_push_data;
   wire cost_valid;
   wire [COST_W-1:0] cost_data;
+  // popped as a frame starts at the pacer
   wire cost_pop;
   wire ck_valid;
   wire ck_ready;
@@ -298,7 +299,8 @@ module cvy_egr_eth (
       .job_len(job_len),
       .job_vlan_op(job_vlan_op),
       .job_vid(job_vid),
-      .job_pcp(job_pcp)
+      .job_pcp(job_pcp),
+      .job_started(cost_pop)
   );
 
   cvy_egr_pack #(

@@ -143,6 +143,7 @@ module cvy_egr_eth_chunk (
   wire has_tag;
   wire [VM_W-1:0] vmode_new;
   wire [7:0] tci_hi;
+  wire [7:0] tci_ins_hi;
   wire [7:0] tci_lo;
   wire rem_last;
   wire [CNT_W-1:0] rem_count;
@@ -169,7 +170,9 @@ module cvy_egr_eth_chunk (
   assign has_tag = ({tpid_hi, tpid_lo} == TPID_CTAG) || ({tpid_hi, tpid_lo} == TPID_STAG);
   assign vmode_new = (vlan_op == VLAN_SET) ? (has_tag ? VM_PATCH : VM_INSERT) :
       (vlan_op == VLAN_REMOVE) ? (has_tag ? VM_REMOVE : VM_PASS) : VM_PASS;
+  // a rewritten tag keeps its DEI, an inserted one has DEI 0
   assign tci_hi = {pcp, lane_data[6*8+4], vid[11:8]};
+  assign tci_ins_hi = {pcp, 1'b0, vid[11:8]};
   assign tci_lo = vid[7:0];
 
   assign rem_last = (rem <= {{(LEN_W - CNT_W) {1'b0}}, FULL_CHUNK});
@@ -229,7 +232,9 @@ module cvy_egr_eth_chunk (
                   next_data  = {32'd0, lane_data[63:32]};
                   next_count = HALF_CHUNK;
                 end else begin
-                  next_data = {tci_lo, tci_hi, TPID_CTAG[7:0], TPID_CTAG[15:8], lane_data[31:0]};
+                  next_data = {
+                    tci_lo, tci_ins_hi, TPID_CTAG[7:0], TPID_CTAG[15:8], lane_data[31:0]
+                  };
                 end
               end
               VM_REMOVE: begin

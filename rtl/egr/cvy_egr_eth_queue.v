@@ -19,7 +19,8 @@ module cvy_egr_eth_queue (
     job_len,
     job_vlan_op,
     job_vid,
-    job_pcp
+    job_pcp,
+    job_started
 );
 
   `include "cvy_defs.vh"
@@ -52,6 +53,7 @@ module cvy_egr_eth_queue (
   output wire [VLAN_OP_W-1:0] job_vlan_op;
   output wire [VID_W-1:0] job_vid;
   output wire [PCP_W-1:0] job_pcp;
+  input wire job_started;
 
   reg [CNT_W-1:0] count[0:NUM_CLASS-1];
   reg [SLOT_W-1:0] head[0:NUM_CLASS-1];
@@ -59,6 +61,7 @@ module cvy_egr_eth_queue (
   reg [ETHQ_DEPTH-1:0] tunnel_flag[0:NUM_CLASS-1];
   reg read_s1;
   reg tunnel_s1;
+  reg job_ahead;
   reg [SLOT_DATA_W-1:0] job_entry;
 
   reg [ETH_CLASS_W-1:0] pop_class;
@@ -101,7 +104,10 @@ module cvy_egr_eth_queue (
     end
   end
 
-  assign pop_s0 = any_ready && !read_s1 && (!job_valid || job_ready);
+  // The class is chosen only once the frame of the job before has started.
+  // A frame then waits for at most the frame being sent and one job ahead of
+  // it, and a stalled port keeps its frames in the class queues.
+  assign pop_s0 = any_ready && !job_ahead;
 
   // per class, so that no count is selected by a class on the way
   always @* begin
@@ -153,6 +159,7 @@ module cvy_egr_eth_queue (
       end
       read_s1 <= 1'b0;
       tunnel_s1 <= 1'b0;
+      job_ahead <= 1'b0;
       job_valid <= 1'b0;
       job_tunnel <= 1'b0;
     end else begin
@@ -172,6 +179,7 @@ module cvy_egr_eth_queue (
 
       read_s1   <= pop_s0;
       tunnel_s1 <= tunnel_flag[pop_class][head[pop_class]];
+      job_ahead <= pop_s0 || (job_ahead && !job_started);
       if (read_s1) begin
         job_valid  <= 1'b1;
         job_tunnel <= tunnel_s1;

@@ -12,7 +12,10 @@ module cvy_egr_eth_queue_chk (
     job_valid,
     job_ready,
     job_tunnel,
-    job_handle
+    job_handle,
+    read_s1,
+    job_ahead,
+    job_started
 );
 
   `include "cvy_defs.vh"
@@ -33,6 +36,9 @@ module cvy_egr_eth_queue_chk (
   input logic job_ready;
   input logic job_tunnel;
   input logic [CELL_IDX_W-1:0] job_handle;
+  input logic read_s1;
+  input logic job_ahead;
+  input logic job_started;
 
   logic [CNT_W-1:0] count[NUM_CLASS];
 
@@ -69,6 +75,17 @@ module cvy_egr_eth_queue_chk (
   a_ready_with_valid :
   assert property (@(posedge clk) disable iff (!rst_n) job_ready |-> job_valid);
 
+  // one job at a time between the class queues and the pacer
+  a_one_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_s0 |-> !job_ahead);
+
+  a_job_covered :
+  assert property (@(posedge clk) disable iff (!rst_n) read_s1 || job_valid |-> job_ahead);
+
+  a_start_of_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_started |-> job_ahead && !read_s1 && !job_valid);
+
 endmodule
 
 bind cvy_egr_eth_queue cvy_egr_eth_queue_chk u_queue_chk (
@@ -85,5 +102,8 @@ bind cvy_egr_eth_queue cvy_egr_eth_queue_chk u_queue_chk (
     .job_valid(job_valid),
     .job_ready(job_ready),
     .job_tunnel(job_tunnel),
-    .job_handle(job_handle)
+    .job_handle(job_handle),
+    .read_s1(read_s1),
+    .job_ahead(job_ahead),
+    .job_started(job_started)
 );

@@ -681,6 +681,51 @@ async def test_short_frames(dut):
 
 
 @cocotb.test()
+async def test_vlan_set_dei(dut):
+    """Set inserts a tag with DEI 0 into an untagged frame whatever its first payload byte,
+    and keeps the DEI of a tag that it rewrites."""
+    env = Env(dut, "dei")
+    await env.start()
+    rng = env.rng
+    inserted = []
+    cycle = 20
+    for k in range(48):
+        port = k % NUM_ETH
+        tagged = k % 3 == 2
+        dst = bytes([0x00, 0x11]) + rng.getrandbits(32).to_bytes(4, "big")
+        src = bytes([0x00, 0x22]) + rng.getrandbits(32).to_bytes(4, "big")
+        head = dst + src
+        if tagged:
+            tci = rng.getrandbits(16) | (0x1000 if k % 2 else 0)
+            head += b"\x81\x00" + tci.to_bytes(2, "big")
+        head += rng.choice([b"\x08\x00", b"\x86\xdd", b"\x12\x34"])
+        # first payload byte, with the bit at the DEI position set in most frames
+        first = (rng.getrandbits(8) | 0x10) if k % 4 else 0x10
+        if k % 8 == 7:
+            first &= 0xEF
+        serial = env.next_id.to_bytes(4, "big")
+        env.next_id += 1
+        length = 60 if k % 4 == 0 else rng.choice([60, 64, 100, rng.randint(60, 300)])
+        body = bytes([first]) + serial
+        data = head + body + bytes(rng.getrandbits(8) for _ in range(max(0, length - len(head) - len(body))))
+        vid, pcp = (0x123, 5) if k % 4 == 0 else (rng.getrandbits(12), rng.getrandbits(3))
+        env.add_eth(port, data, vlan_op=model.VLAN_SET, vid=vid, pcp=pcp, eth_class=rng.randrange(4),
+                    not_before=cycle)
+        if not tagged:
+            inserted.append((port, dst + src, vid, pcp))
+        cycle += rng.choice([1, 5, 40])
+    await env.settle()
+    errors, _ = env.check()
+    for port, addresses, vid, pcp in inserted:
+        want = (0x8100).to_bytes(2, "big") + ((pcp << 13) | vid).to_bytes(2, "big")
+        for frame in env.frames[port][1:]:
+            data = bytes(frame.tdata)
+            if data[:12] == addresses and data[12:16] != want:
+                errors.append(f"port {port}: inserted tag {data[12:16].hex(' ')}, expected {want.hex(' ')}")
+    report(errors)
+
+
+@cocotb.test()
 async def test_multi_dest(dut):
     """One stored frame sent to every Ethernet port is decremented once per port."""
     env = Env(dut, "multi")
@@ -901,6 +946,99 @@ async def test_queue_full(dut):
         drops = env.drop_count[16 + p]
         if drops == 0 or got < 32 * classes or got + drops != total:
             errors.append(f"port {p}: {got} sent, {drops} dropped of {total}")
+    report(errors)
+
+
+@cocotb.test()
+async def test_priority_wait(dut):
+    """Three sources overload one port with class 0 and now and then send a class-3 frame,
+    which waits for at most the frame being sent and one frame fetched ahead of it."""
+    env = Env(dut, "wait")
+    await env.start()
+    port = 1
+    for k in range(144):
+        for source, offset in ((0, 0), (2, 8), (3, 16)):
+            eth_class = 3 if source == 0 and k % 12 == 11 else 0
+            env.add_eth(port, env.random_eth(length=60, tag="none"), eth_class=eth_class,
+                        not_before=20 + 24 * k + offset)
+    await env.settle()
+    errors, _ = env.check(expect_drops=True)
+    if env.drop_count[16 + port] == 0:
+        errors.append("test construction: the class-0 queue never filled")
+    frames = env.frames[port][1:]
+    starts = [to_cycle(f.sim_time_start) for f in frames]
+    position = {bytes(f.tdata): i for i, f in enumerate(frames)}
+    urgent = env.exp_eth[port][3]
+    worst = 0
+    for n, record in enumerate(urgent):
+        i = position.get(record["bytes"])
+        if i is None:
+            errors.append(f"class-3 frame {n} not sent")
+            continue
+        # the port registers the entry twice before its class queue holds it
+        arrival = env.enq_cycle_of(port, record) + 2
+        ahead = sum(1 for j in range(i) if starts[j] > arrival)
+        worst = max(worst, ahead)
+        if ahead > 1:
+            errors.append(f"class-3 frame {n}: {ahead} frames started between its arrival and its start")
+    cocotb.log.info(f"{len(urgent)} class-3 frames, at most {worst} frames started ahead of one")
+    report(errors)
+
+
+@cocotb.test()
+async def test_stall_priority(dut):
+    """A stalled port keeps its frames in the class queues. Once it resumes, every frame after the
+    one it was sending and the one fetched ahead leaves by strict priority, and a port fed a single
+    class holds the queue's 32 frames beside those two."""
+    env = Env(dut, "stall")
+    await env.start()
+    rng = env.rng
+    mixed_port = 1
+    single_port = 2
+    for p in (mixed_port, single_port):
+        env.sinks[p].pause = True
+    await ClockCycles(dut.clk, 20)
+    # spaced so that a port that chose classes early would take them in arrival order
+    spacing = 20
+    classes = [c for c in range(4) for _ in range(15)]
+    rng.shuffle(classes)
+    arrivals = []
+    for k, eth_class in enumerate(classes):
+        data = env.random_eth(length=64, tag="none")
+        env.add_eth(mixed_port, data, eth_class=eth_class, not_before=40 + spacing * k)
+        arrivals.append((eth_class, k, model.pad(data)))
+    single_class = rng.randrange(4)
+    total = 40
+    for k in range(total):
+        env.add_eth(single_port, env.random_eth(length=64, tag="none"), eth_class=single_class,
+                    not_before=40 + 3 * k)
+    await ClockCycles(dut.clk, spacing * len(classes) + 400)
+    for p in (mixed_port, single_port):
+        env.sinks[p].pause = False
+    await env.settle()
+    errors, _ = env.check(expect_drops=True)
+
+    sent = [bytes(f.tdata) for f in env.frames[mixed_port][1:]]
+    class_of = {data: eth_class for eth_class, _, data in arrivals}
+    cocotb.log.info(f"classes in arrival order {[a[0] for a in arrivals[:10]]}, "
+                    f"as sent {[class_of.get(data) for data in sent[:10]]}")
+    if env.drop_count[16 + mixed_port]:
+        errors.append(f"port {mixed_port}: {env.drop_count[16 + mixed_port]} drops")
+    elif len(sent) != len(arrivals) or sent[0] != arrivals[0][2]:
+        errors.append(f"port {mixed_port}: {len(sent)} frames, first sent is not the first to arrive")
+    else:
+        rest = [a for a in arrivals[1:] if a[2] != sent[1]]
+        want = [data for _, _, data in sorted(rest, key=lambda a: (-a[0], a[1]))]
+        if sent[2:] != want:
+            got_classes = [class_of.get(data) for data in sent[:10]]
+            errors.append(f"port {mixed_port}: classes sent after the stall {got_classes}, "
+                          f"strict priority after the second frame")
+
+    got = len(env.frames[single_port]) - 1
+    drops = env.drop_count[16 + single_port]
+    if not 32 + 1 <= got <= 32 + 2 or got + drops != total:
+        errors.append(f"port {single_port}: {got} sent and {drops} dropped of {total}, "
+                      f"expected the queue's 32, the frame being sent and at most one more")
     report(errors)
 
 
