@@ -206,13 +206,38 @@ A CAN PDU is secured when its lookup hit an action with a security profile
 other than zero. Each channel has a request walk that passes its entries in
 arrival order once their lookup result and PDU message are in, one plain
 entry per cycle. A secured PDU with stored data stops the walk until its
-request has been taken. Its reference is searched in flops over the
-channel's reorder entries: every older uncommitted secured entry of the
-same state index must have its candidate, and the candidate of the youngest
-one whose ``mac_cand_use`` was set is the reference. When there is none,
-the committed freshness is read through the state pipeline as a read
-operation, which takes one commit slot like a state command and sees every
-commit ahead of it by forwarding.
+request has been taken. A scan ahead of the walk picks the secured PDUs as
+targets of a search pipeline of five stages, which can take a new target in
+any cycle. The oldest PDU marked for a new prediction goes first once its
+open result is in. A target counts as an uncommitted entry from the cycle
+it is picked, so the target behind it already finds it. The search looks in
+flops over the channel's reorder entries for the youngest older uncommitted
+secured entry of the same state index, the predecessor, and the reference
+is then chosen as follows:
+
+- without a predecessor, the committed freshness is read through the state
+  pipeline as a read operation, which takes one commit slot like a state
+  command and sees every commit ahead of it by forwarding;
+- when the predecessor's candidate is in, the reference is its value for
+  the next PDU (``mac_cand_next``);
+- otherwise the request is chained to the predecessor and the MAC unit
+  takes that value when the predecessor's candidate is formed.
+
+A candidate of the predecessor that comes before the request is taken turns
+the chain into that value, so a chained request always finds its
+predecessor still in a lane. A predecessor that is still marked for a new
+prediction sends the target back to be picked again, together with the
+targets behind it, and a replay of the channel sends back every target not
+yet taken. Fronts are then not picked for three cycles, so that a marked
+predecessor given back with them is picked ahead of them. A target waits
+in its stage while the stage ahead is full, and the last stage holds it
+until there is room or its read is answered. One read is open per channel.
+A predecessor committed while the target waits means the route has no
+uncommitted older PDU left, and the committed freshness is read instead.
+
+The secured PDUs of one route are thus requested as they arrive, at most
+one every two cycles in a channel, and the four lanes of the channel set
+the pace of their MACs.
 
 Requests leave one per cycle from a register, replays first. Because
 ``mac_req_room`` is a lane count that falls only through accepted requests,
@@ -239,16 +264,17 @@ keep their places.
 A secured PDU dropped at commit marks no other entry. The younger PDUs of
 its state index may have been predicted through its candidate, but their
 results still stand whenever their received bits give the same value
-against the unchanged committed freshness, and the commit check replays
-any PDU whose result does not. When a secured PDU replays, the younger
-uncommitted secured PDUs of its state index in the channel are marked for
-a new prediction, whichever older candidate they were predicted from, and
+against the unchanged committed freshness, and the commit check replays any
+PDU whose result does not. When a secured PDU replays, the younger
+uncommitted secured PDUs of its state index in the channel are marked for a
+new prediction, whichever older candidate they were predicted from, and
 their candidates are no longer used. Each of them, oldest first and once
 its open result is in, is searched again as above and requested again with
-the replay bit, so their MACs are computed again in parallel lanes instead
-of one replay after another at the head. The replay sends the younger
-entries of its channel out of the commit pipeline and holds the head, and a
-marked PDU is therefore never in the commit pipeline.
+the replay bit, chained to the replaying PDU and to each other, so they
+leave back to back and their MACs are computed again in parallel lanes. The
+replay sends the younger entries of its channel out of the commit pipeline
+and holds the head, and a marked PDU is therefore never in the commit
+pipeline.
 
 A successor whose result does not stand usually follows the dropped PDU in
 the commit pipeline and replays within a few cycles, with the committed
@@ -258,10 +284,6 @@ replays, so there a mark at the drop would have decided it sooner. With no
 received bits (``F = 0``), a successor predicted through a dropped PDU never
 stands, because its candidate is one above the dropped one. Each such drop
 costs the younger PDUs of the route one MAC round.
-
-Each request of a route waits for the candidate of the route's previous
-PDU, so the secured PDUs of one route are requested about 23 cycles apart
-(19 to 34 cycles in the mixed-traffic test), however closely they arrive.
 
 The commit check is repeated on a replay's result. Another channel can
 commit a PDU of the same state index while the replay runs, and the result
@@ -339,7 +361,13 @@ response, and responses come back in request order. Each destination
 decrements the reference count once, when it has sent the frame or dropped
 it. A PDU packed into a tunnel frame is decremented when that tunnel frame
 has been sent or dropped. Each Ethernet port ends in a two-entry output
-register, so ``eth_tx_tready`` drives only flops. All destinations share
+register, so ``eth_tx_tready`` drives only flops. A port takes the next
+frame from its class queues when the frame taken before has started at the
+pacer. The class is thus chosen at most one frame ahead, and a stalled port
+keeps its other frames in the class queues. With a buffer read latency of 8
+to 16 cycles the next frame reaches the pacer 25 to 33 cycles after it is
+taken, within the 40 cycles that a 60-byte frame occupies at 10 Gb/s, so
+the port keeps line rate. All destinations share
 ``egr_ref_dec_*``, which
 carries a handle and a count from 1 to 20 (``egr_ref_dec_count``), and the
 buffer subtracts the count in one step. The cells return to the free list
@@ -645,9 +673,9 @@ vectors, profile ``n`` in element ``n``: ``cfg_sec_mac_len`` (5 bits),
 ``cfg_sec_fresh_len`` (3 bits), ``cfg_sec_fresh_bits`` (6 bits) and
 ``cfg_sec_window`` (32 bits). The values are already limited to their
 ranges as the interface specification states, so ``cvy_sta`` uses them as
-they are. A profile write takes effect for requests sent after it. Key
-loads go from ``cvy_csr`` to ``cvy_mac`` on ``csr_key_*``, and
-``mac_key_done`` ends the command.
+they are. A profile write takes effect for PDUs picked for their first MAC
+request after it. Key loads go from ``cvy_csr`` to ``cvy_mac`` on
+``csr_key_*``, and ``mac_key_done`` ends the command.
 
 MAC unit ports
 ~~~~~~~~~~~~~~
@@ -664,8 +692,9 @@ issues one block per calendar turn. An Ethernet channel thus has at most
 0.2 blocks per cycle, and the CAN channel shares the same 0.2 among its 16
 buses.
 
-cvy_sta computes the freshness reference (its prediction) and sends it with
-the request. The unit reconstructs the full freshness value against that
+cvy_sta sends the freshness reference (its prediction) with the request, or
+names an older request of the same channel whose value for the next PDU is
+the reference. The unit reconstructs the full freshness value against that
 reference, checks the window and compares the MAC. A request is accepted
 only for PDUs of at most 64 bytes (two cells), which covers every CAN PDU.
 
@@ -716,7 +745,14 @@ only for PDUs of at most 64 bytes (two cells), which covers every CAN PDU.
      - data ID
    * - ``sta_mac_req_ref``
      - 64
-     - freshness reference ``L``
+     - freshness reference ``L``, unless chained
+   * - ``sta_mac_req_chain``
+     - 1
+     - the reference is the value for the next PDU of the open request
+       ``sta_mac_req_prev`` of the same channel
+   * - ``sta_mac_req_prev``
+     - 6
+     - reorder entry of that request
    * - ``mac_req_room``
      - 5
      - per channel, a lane is free
@@ -781,22 +817,30 @@ calendar slot of its lane for its result.
      - 1
      - ``V`` may serve as a prediction: the PDU is long enough, its key is
        loaded and ``V - ref`` does not exceed the window
+   * - ``mac_cand_next``
+     - 64
+     - value for the next PDU of the route: ``V`` when ``mac_cand_use`` is
+       high, otherwise the request's reference
 
-A candidate is sent 8 cycles after the buffer response of the PDU's last
-cell, long before its MAC. The lane stores the value and the window check
-with it. Once all cells of the PDU are in, the lane issues the blocks that
+A chained request looks up, in the cycle after it is taken, the busy lane
+of its channel that holds the request it names. That lane's value for the
+next PDU becomes the new lane's reference at allocation when its candidate
+is already formed, and otherwise in the cycle its candidate is sent. Chains
+of any length resolve one after another in this way. A candidate is sent 8
+cycles after the buffer response of the PDU's last cell, long before its
+MAC, when the lane's reference is known by then. A lane whose last cell
+comes first keeps its four freshness bytes and is started once its
+reference is in, in a cycle without a cell response, and so is a PDU that
+reads no cell, with ``mac_cand_use`` low and ``mac_cand_fresh`` zero. The
+lane stores the value and the window check with it. Once all cells of the
+PDU are in and its candidate has started, the lane issues the blocks that
 hold only data ID and payload. The first block that holds freshness bytes
-waits for the candidate, which comes 6 cycles after the lane's last cell is
-recorded and thus before the lane's next turn. A lane therefore does not skip
-a turn within a PDU, and the result follows the candidate by at least one
-block pass. A PDU that reads no cell gets its candidate, with
-``mac_cand_use`` low and ``mac_cand_fresh`` zero, in a cycle without a cell
-response, and takes its result slot only after it. ``cvy_sta`` sends a
-secured PDU's request only when every older uncommitted secured PDU of the
-same state index in its channel has its candidate, and predicts the reference from the youngest of those
-whose ``mac_cand_use`` was set, or from the committed freshness when there
-is none. Same-route PDUs are therefore requested a few cycles apart, while
-their MACs run in parallel lanes.
+waits for the candidate, which comes at most 7 cycles after the start and
+thus before the lane's next turn. A lane therefore does not skip a turn
+within a PDU, and the result follows the candidate by at least one block
+pass. A PDU that reads no cell takes its result slot only after its
+candidate. The reference reported with the result is the one the lane
+used.
 
 The MAC unit reads cells through a read port of its own.
 

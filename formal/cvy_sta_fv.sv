@@ -238,6 +238,8 @@ module cvy_sta_fv (
       .sta_mac_req_key_idx(),
       .sta_mac_req_data_id(),
       .sta_mac_req_ref(),
+      .sta_mac_req_chain(),
+      .sta_mac_req_prev(),
       .mac_req_room(mac_room),
       .mac_res_valid(1'b0),
       .mac_res_chan({CHAN_W{1'b0}}),
@@ -251,7 +253,8 @@ module cvy_sta_fv (
       .mac_cand_chan({CHAN_W{1'b0}}),
       .mac_cand_tag({TAG_W{1'b0}}),
       .mac_cand_fresh({FRESH_W{1'b0}}),
-      .mac_cand_use(1'b0)
+      .mac_cand_use(1'b0),
+      .mac_cand_next({FRESH_W{1'b0}})
   );
 
   // per driven channel: entries allocated, completed by a PDU message,

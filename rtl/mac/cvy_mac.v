@@ -14,6 +14,8 @@ module cvy_mac (
     sta_mac_req_key_idx,
     sta_mac_req_data_id,
     sta_mac_req_ref,
+    sta_mac_req_chain,
+    sta_mac_req_prev,
     mac_req_room,
     mac_res_valid,
     mac_res_chan,
@@ -28,6 +30,7 @@ module cvy_mac (
     mac_cand_tag,
     mac_cand_fresh,
     mac_cand_use,
+    mac_cand_next,
     mac_rd_req_valid,
     mac_rd_req_ready,
     mac_rd_req_cell,
@@ -60,7 +63,7 @@ module cvy_mac (
   localparam POS_W = 6;
   localparam AES_TAG_W = LANE_W + 2;
   localparam RES_W = TAG_W + 1 + REASON_W + MAC_LEN_W + BLOCK_W + 2 * FRESH_W + 1;
-  localparam INFO_W = TAG_W + 1 + REASON_W + DATA_ID_W + 2 * POS_W + MAC_LEN_W + FRESH_W + 1;
+  localparam INFO_W = TAG_W + 1 + REASON_W + DATA_ID_W + 2 * POS_W + MAC_LEN_W + 1;
   localparam CALENDAR_LEAD = 7;
 
   input wire clk;
@@ -78,6 +81,8 @@ module cvy_mac (
   input wire [KEY_IDX_W-1:0] sta_mac_req_key_idx;
   input wire [DATA_ID_W-1:0] sta_mac_req_data_id;
   input wire [FRESH_W-1:0] sta_mac_req_ref;
+  input wire sta_mac_req_chain;
+  input wire [ROQ_IDX_W-1:0] sta_mac_req_prev;
   output wire [NUM_CHAN-1:0] mac_req_room;
   output wire mac_res_valid;
   output wire [CHAN_W-1:0] mac_res_chan;
@@ -92,6 +97,7 @@ module cvy_mac (
   output wire [TAG_W-1:0] mac_cand_tag;
   output wire [FRESH_W-1:0] mac_cand_fresh;
   output wire mac_cand_use;
+  output wire [FRESH_W-1:0] mac_cand_next;
   output wire mac_rd_req_valid;
   input wire mac_rd_req_ready;
   output wire [CELL_IDX_W-1:0] mac_rd_req_cell;
@@ -128,6 +134,7 @@ module cvy_mac (
   reg [BLK_IDX_W-1:0] lane_block[0:NUM_LANE-1];
   reg [BLK_IDX_W-1:0] lane_blocks[0:NUM_LANE-1];
   reg [BLK_IDX_W-1:0] lane_fresh_block[0:NUM_LANE-1];
+  reg [ROQ_IDX_W-1:0] lane_entry[0:NUM_LANE-1];
   wire [LANE_SPAN-1:0] lane_two_cells_span;
 
   // request: lowest free lane of the channel
@@ -165,6 +172,9 @@ module cvy_mac (
   reg [KEY_IDX_W-1:0] key_idx_a1;
   reg [DATA_ID_W-1:0] data_id_a1;
   reg [FRESH_W-1:0] ref_a1;
+  reg [CHAN_W-1:0] chan_a1;
+  reg chain_a1;
+  reg [ROQ_IDX_W-1:0] prev_a1;
   reg [NUM_KEY-1:0] key_loaded;
 
   always @(posedge clk or negedge rst_n) begin
@@ -188,6 +198,39 @@ module cvy_mac (
     key_idx_a1    <= sta_mac_req_key_idx;
     data_id_a1    <= sta_mac_req_data_id;
     ref_a1        <= sta_mac_req_ref;
+    chan_a1       <= sta_mac_req_chan;
+    chain_a1      <= sta_mac_req_chain;
+    prev_a1       <= sta_mac_req_prev;
+  end
+
+  // the request's entry stays with its lane until the lane is taken again
+  always @(posedge clk) begin
+    if (req_accept) begin
+      lane_entry[req_lane] <= sta_mac_req_tag[ROQ_IDX_W-1:0];
+    end
+  end
+
+  // A chained request names an older request of its channel, which is
+  // still in one of the channel's lanes.
+  wire [NUM_LANE-1:0] source_match_a1;
+  reg  [  LANE_W-1:0] source_a1;
+
+  generate
+    for (l = 0; l < NUM_LANE; l = l + 1) begin : g_source
+      localparam integer LANE_CHAN_NUM = l % NUM_CHAN;
+      localparam [CHAN_W-1:0] LANE_CHAN = LANE_CHAN_NUM[CHAN_W-1:0];
+      assign source_match_a1[l] = lane_busy[l] && (chan_a1 == LANE_CHAN) &&
+          (lane_entry[l] == prev_a1);
+    end
+  endgenerate
+
+  always @(*) begin
+    source_a1 = {LANE_W{1'b0}};
+    for (i = 0; i < NUM_LANE; i = i + 1) begin
+      if (source_match_a1[i]) begin
+        source_a1 = i[LANE_W-1:0];
+      end
+    end
   end
 
   wire [LEN_W-1:0] trailer_a1;
@@ -214,6 +257,8 @@ module cvy_mac (
   reg [WINDOW_W-1:0] window_a2;
   reg [DATA_ID_W-1:0] data_id_a2;
   reg [FRESH_W-1:0] ref_a2;
+  reg chain_a2;
+  reg [LANE_W-1:0] source_a2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -237,6 +282,8 @@ module cvy_mac (
     window_a2     <= window_a1;
     data_id_a2    <= data_id_a1;
     ref_a2        <= ref_a1;
+    chain_a2      <= chain_a1 & (|source_match_a1);
+    source_a2     <= source_a1;
     if (short_a1) begin
       reason_a2 <= RSN_SHORT_SECURED;
     end else if (!key_loaded[key_idx_a1]) begin
@@ -260,15 +307,7 @@ module cvy_mac (
   assign fresh_block_a2 = {1'b0, payload_a2[POS_W-1:4]} + {2'b00, &payload_a2[3:1]};
   assign error_a2 = (reason_a2 != RSN_NONE);
   assign info_wdata = {
-    tag_a2,
-    replay_a2,
-    reason_a2,
-    data_id_a2,
-    payload_a2,
-    mac_pos_a2,
-    mac_len_a2,
-    ref_a2,
-    complete_a2
+    tag_a2, replay_a2, reason_a2, data_id_a2, payload_a2, mac_pos_a2, mac_len_a2, complete_a2
   };
 
   // key memory, key beside its first subkey
@@ -333,7 +372,9 @@ module cvy_mac (
   wire [LANE_W-1:0] cand_take_lane;
   wire [LANE_W-1:0] fresh_rd_lane_s5;
   wire [FRESH_W-1:0] fresh_s6;
+  wire [FRESH_W-1:0] ref_s6;
   wire window_ok_s6;
+  wire [NUM_LANE-1:0] lane_wait;
 
   cvy_mac_fetch u_fetch (
       .clk(clk),
@@ -373,20 +414,25 @@ module cvy_mac (
       .alloc_fresh_bits(fresh_bits_a2),
       .alloc_window(window_a2),
       .alloc_ref(ref_a2),
+      .alloc_chain(chain_a2),
+      .alloc_source(source_a2),
       .buf_mac_rsp_valid(buf_mac_rsp_valid),
       .buf_mac_rsp_tag(buf_mac_rsp_tag),
       .arrive_valid(arrive_valid),
       .arrive_data(arrive_data),
       .take_valid(cand_take_valid),
       .take_lane(cand_take_lane),
+      .lane_wait(lane_wait),
       .rd_lane_s5(fresh_rd_lane_s5),
       .fresh_s6(fresh_s6),
+      .ref_s6(ref_s6),
       .window_ok_s6(window_ok_s6),
       .mac_cand_valid(mac_cand_valid),
       .mac_cand_chan(mac_cand_chan),
       .mac_cand_tag(mac_cand_tag),
       .mac_cand_fresh(mac_cand_fresh),
-      .mac_cand_use(mac_cand_use)
+      .mac_cand_use(mac_cand_use),
+      .mac_cand_next(mac_cand_next)
   );
 
   // calendar: the lane at s1 issues CALENDAR_LEAD cycles later
@@ -431,11 +477,12 @@ module cvy_mac (
   generate
     for (l = 0; l < LANE_SPAN; l = l + 1) begin : g_lane_span
       if (l < NUM_LANE) begin : g_lane
-        // Blocks before the freshness bytes go once every cell is in. The
-        // candidate then follows within six cycles, ahead of the lane's next
-        // turn, which must never be skipped because the chain value returns
-        // only in the lane's own slot.
-        assign lane_ready[l] = lane_busy[l] & lane_setup[l] & (lane_cand[l] | lane_plain[l]) &
+        // Blocks before the freshness bytes go once every cell is in and the
+        // candidate has started. The candidate then follows within seven
+        // cycles, ahead of the lane's next turn, which must never be skipped
+        // because the chain value returns only in the lane's own slot.
+        assign lane_ready[l] = lane_busy[l] & lane_setup[l] &
+            (lane_cand[l] | (lane_plain[l] & ~lane_wait[l])) &
             (lane_error[l] | (lane_cell0[l] & (lane_cell1[l] | ~lane_two_cells[l])));
         assign lane_error_span[l] = lane_error[l];
         assign lane_two_cells_span[l] = lane_two_cells[l];
@@ -548,7 +595,6 @@ module cvy_mac (
   wire [POS_W-1:0] info_payload_len_s2;
   wire [POS_W-1:0] info_mac_pos_s2;
   wire [MAC_LEN_W-1:0] info_mac_len_s2;
-  wire [FRESH_W-1:0] info_ref_s2;
   wire info_complete_s2;
   wire aes_in_valid;
   wire [BLOCK_W-1:0] aes_in_state;
@@ -569,7 +615,6 @@ module cvy_mac (
     info_payload_len_s2,
     info_mac_pos_s2,
     info_mac_len_s2,
-    info_ref_s2,
     info_complete_s2
   } = info_s2;
 
@@ -587,11 +632,11 @@ module cvy_mac (
       .info_payload_len_s2(info_payload_len_s2),
       .info_mac_pos_s2(info_mac_pos_s2),
       .info_mac_len_s2(info_mac_len_s2),
-      .info_ref_s2(info_ref_s2),
       .info_complete_s2(info_complete_s2),
       .data_s2({cell1_s2, cell0_s2}),
       .fresh_rd_lane_s5(fresh_rd_lane_s5),
       .fresh_s6(fresh_s6),
+      .ref_s6(ref_s6),
       .window_ok_s6(window_ok_s6),
       .key_rd_lane_s6(key_rd_lane_s6),
       .lane_key_s7(lane_key_s7),

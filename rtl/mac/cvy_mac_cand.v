@@ -11,20 +11,25 @@ module cvy_mac_cand (
     alloc_fresh_bits,
     alloc_window,
     alloc_ref,
+    alloc_chain,
+    alloc_source,
     buf_mac_rsp_valid,
     buf_mac_rsp_tag,
     arrive_valid,
     arrive_data,
     take_valid,
     take_lane,
+    lane_wait,
     rd_lane_s5,
     fresh_s6,
+    ref_s6,
     window_ok_s6,
     mac_cand_valid,
     mac_cand_chan,
     mac_cand_tag,
     mac_cand_fresh,
-    mac_cand_use
+    mac_cand_use,
+    mac_cand_next
 );
 
   `include "cvy_defs.vh"
@@ -34,8 +39,7 @@ module cvy_mac_cand (
   localparam POS_W = 6;
   localparam DIFF_W = 33;
   localparam HALF_W = 16;
-  localparam FIFO_DEPTH = 32;
-  localparam INFO_W = TAG_W + 2 + POS_W + FRESH_LEN_W + FRESH_BITS_W + 2 * WINDOW_W + FRESH_W;
+  localparam INFO_W = TAG_W + 2 + POS_W + FRESH_LEN_W + FRESH_BITS_W + WINDOW_W;
 
   input wire clk;
   input wire rst_n;
@@ -49,20 +53,25 @@ module cvy_mac_cand (
   input wire [FRESH_BITS_W-1:0] alloc_fresh_bits;
   input wire [WINDOW_W-1:0] alloc_window;
   input wire [FRESH_W-1:0] alloc_ref;
+  input wire alloc_chain;
+  input wire [LANE_W-1:0] alloc_source;
   input wire buf_mac_rsp_valid;
   input wire [RD_TAG_W-1:0] buf_mac_rsp_tag;
   input wire arrive_valid;
   input wire [CELL_W-1:0] arrive_data;
   output wire take_valid;
   output wire [LANE_W-1:0] take_lane;
+  output wire [NUM_LANE-1:0] lane_wait;
   input wire [LANE_W-1:0] rd_lane_s5;
   output wire [FRESH_W-1:0] fresh_s6;
+  output wire [FRESH_W-1:0] ref_s6;
   output wire window_ok_s6;
   output reg mac_cand_valid;
   output reg [CHAN_W-1:0] mac_cand_chan;
   output reg [TAG_W-1:0] mac_cand_tag;
   output reg [FRESH_W-1:0] mac_cand_fresh;
   output reg mac_cand_use;
+  output reg [FRESH_W-1:0] mac_cand_next;
 
   function [CHAN_W-1:0] lane_chan;
     input [LANE_W-1:0] lane;
@@ -77,9 +86,30 @@ module cvy_mac_cand (
     end
   endfunction
 
-  // c0: lane of a cell response, or else of a PDU that reads no cell
-  wire error_pop_valid;
-  wire [LANE_W-1:0] error_pop_lane;
+  integer index;
+
+  // Per-lane reference. A chained lane waits for the value that its source
+  // lane passes on, and a lane whose cells are in before that is held with
+  // its freshness bytes in the part RAM.
+  reg [NUM_LANE-1:0] ref_wait;
+  reg [NUM_LANE-1:0] held;
+  reg [NUM_LANE-1:0] next_ready;
+  reg [LANE_W-1:0] source[0:NUM_LANE-1];
+  reg [FRESH_W-1:0] lane_ref[0:NUM_LANE-1];
+  reg [FRESH_W-1:0] next_value[0:NUM_LANE-1];
+  reg valid_c8;
+  reg [LANE_W-1:0] lane_c8;
+  wire source_now;
+  wire source_known;
+  wire [FRESH_W-1:0] source_value;
+
+  assign lane_wait = ref_wait | held;
+
+  // c0: lane of a cell response, or else the lowest held lane with its
+  // reference, which includes every lane that reads no cell
+  wire [NUM_LANE-1:0] start_ready;
+  reg [LANE_W-1:0] start_lane;
+  wire start_valid;
   wire inject_c0;
   wire read_c0;
   wire [LANE_W-1:0] lane_c0;
@@ -87,22 +117,21 @@ module cvy_mac_cand (
   reg [LANE_W-1:0] lane_c1;
   reg second_c1;
 
-  cvy_mac_fifo #(
-      .DEPTH(FIFO_DEPTH),
-      .WIDTH(LANE_W)
-  ) u_error_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push(alloc_valid & alloc_error),
-      .push_data(alloc_lane),
-      .pop(inject_c0),
-      .pop_valid(error_pop_valid),
-      .pop_data(error_pop_lane)
-  );
+  assign start_ready = held & ~ref_wait;
+  assign start_valid = |start_ready;
 
-  assign inject_c0 = error_pop_valid & ~buf_mac_rsp_valid;
-  assign read_c0   = buf_mac_rsp_valid | error_pop_valid;
-  assign lane_c0   = buf_mac_rsp_valid ? buf_mac_rsp_tag[RD_TAG_W-1:1] : error_pop_lane;
+  always @(*) begin
+    start_lane = {LANE_W{1'b0}};
+    for (index = NUM_LANE - 1; index >= 0; index = index - 1) begin
+      if (start_ready[index]) begin
+        start_lane = index[LANE_W-1:0];
+      end
+    end
+  end
+
+  assign inject_c0 = start_valid & ~buf_mac_rsp_valid;
+  assign read_c0   = buf_mac_rsp_valid | start_valid;
+  assign lane_c0   = buf_mac_rsp_valid ? buf_mac_rsp_tag[RD_TAG_W-1:1] : start_lane;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -128,10 +157,13 @@ module cvy_mac_cand (
   wire [FRESH_BITS_W-1:0] fresh_bits_c1;
   wire [WINDOW_W-1:0] window_c1;
   wire [FRESH_W-1:0] ref_c1;
-  wire [WINDOW_W-1:0] ref_high_up_c1;
+  wire [WINDOW_W-1:0] cell_raw_c1;
   wire [WINDOW_W-1:0] raw_c1;
   wire part_wr_c1;
   wire final_c1;
+  wire wait_c1;
+  wire park_c1;
+  wire start_c1;
 
   cvy_ram_tp #(
       .DEPTH(NUM_LANE),
@@ -150,9 +182,7 @@ module cvy_mac_cand (
         alloc_payload_len,
         alloc_fresh_len,
         alloc_fresh_bits,
-        alloc_window,
-        alloc_ref,
-        alloc_ref[FRESH_W-1:WINDOW_W] + 1'b1
+        alloc_window
       })
   );
 
@@ -163,12 +193,11 @@ module cvy_mac_cand (
     payload_len_c1,
     fresh_len_c1,
     fresh_bits_c1,
-    window_c1,
-    ref_c1,
-    ref_high_up_c1
+    window_c1
   } = info_c1;
 
-  // freshness bytes that the first cell of a two-cell PDU holds
+  // freshness bytes that the first cell of a two-cell PDU holds, or all
+  // four of a held lane
   cvy_ram_tp #(
       .DEPTH(NUM_LANE),
       .WIDTH(WINDOW_W)
@@ -192,13 +221,21 @@ module cvy_mac_cand (
 
       assign position = {1'b0, payload_len_c1} + k;
       assign in_cell = (position[POS_W:5] == {1'b0, second_c1});
-      assign raw_c1[8*k+:8] = in_cell ? arrive_data[{position[4:0], 3'b000}+:8] :
+      assign cell_raw_c1[8*k+:8] = in_cell ? arrive_data[{position[4:0], 3'b000}+:8] :
           second_c1 ? part_c1[8*k+:8] : 8'h00;
     end
   endgenerate
 
-  assign part_wr_c1 = arrive_valid & ~second_c1 & two_cells_c1;
-  assign final_c1   = inject_c1 | (arrive_valid & (second_c1 | ~two_cells_c1));
+  // A lane still without its reference when its last cell arrives is
+  // parked and started again later. Its reference is read here, so a value
+  // that arrives in this cycle parks the lane as well.
+  assign final_c1 = arrive_valid & (second_c1 | ~two_cells_c1);
+  assign wait_c1 = ref_wait[lane_c1];
+  assign park_c1 = final_c1 & wait_c1;
+  assign start_c1 = inject_c1 | (final_c1 & ~wait_c1);
+  assign part_wr_c1 = (arrive_valid & ~second_c1 & two_cells_c1) | park_c1;
+  assign raw_c1 = inject_c1 ? part_c1 : cell_raw_c1;
+  assign ref_c1 = lane_ref[lane_c1];
 
   reg valid_c2;
   reg [LANE_W-1:0] lane_c2;
@@ -208,27 +245,25 @@ module cvy_mac_cand (
   reg [FRESH_BITS_W-1:0] fresh_bits_c2;
   reg [WINDOW_W-1:0] window_c2;
   reg [FRESH_W-1:0] ref_c2;
-  reg [WINDOW_W-1:0] ref_high_up_c2;
   reg [WINDOW_W-1:0] raw_c2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_c2 <= 1'b0;
     end else begin
-      valid_c2 <= final_c1;
+      valid_c2 <= start_c1;
     end
   end
 
   always @(posedge clk) begin
-    lane_c2        <= lane_c1;
-    tag_c2         <= tag_c1;
-    error_c2       <= error_c1;
-    fresh_len_c2   <= fresh_len_c1;
-    fresh_bits_c2  <= fresh_bits_c1;
-    window_c2      <= window_c1;
-    ref_c2         <= ref_c1;
-    ref_high_up_c2 <= ref_high_up_c1;
-    raw_c2         <= raw_c1;
+    lane_c2       <= lane_c1;
+    tag_c2        <= tag_c1;
+    error_c2      <= error_c1;
+    fresh_len_c2  <= fresh_len_c1;
+    fresh_bits_c2 <= fresh_bits_c1;
+    window_c2     <= window_c1;
+    ref_c2        <= ref_c1;
+    raw_c2        <= raw_c1;
   end
 
   // c2: received bits under the reference's low word
@@ -263,7 +298,7 @@ module cvy_mac_cand (
     error_c3       <= error_c2;
     window_c3      <= window_c2;
     ref_c3         <= ref_c2;
-    ref_high_up_c3 <= ref_high_up_c2;
+    ref_high_up_c3 <= ref_c2[FRESH_W-1:WINDOW_W] + 1'b1;
     period_c3      <= {{(DIFF_W - 1) {1'b0}}, 1'b1} << fresh_bits_c2;
     cand_low_c3    <= (ref_c2[WINDOW_W-1:0] & ~fresh_mask_c2) | (fresh_value_c2 & fresh_mask_c2);
   end
@@ -285,6 +320,7 @@ module cvy_mac_cand (
   reg [WINDOW_W-1:0] cand_low_c4;
   reg [HALF_W:0] delta_lower_c4;
   reg [HALF_W:0] cand_up_lower_c4;
+  reg [FRESH_W-1:0] ref_c4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -300,6 +336,7 @@ module cvy_mac_cand (
     error_c4         <= error_c3;
     window_c4        <= window_c3;
     ref_high_c4      <= ref_c3[FRESH_W-1:WINDOW_W];
+    ref_c4           <= ref_c3;
     ref_high_up_c4   <= ref_high_up_c3;
     ref_upper_c4     <= ref_c3[WINDOW_W-1:HALF_W];
     period_c4        <= period_c3;
@@ -322,6 +359,7 @@ module cvy_mac_cand (
   reg [WINDOW_W-1:0] cand_low_c5;
   reg [DIFF_W-1:0] delta_c5;
   reg [DIFF_W-1:0] cand_up_c5;
+  reg [FRESH_W-1:0] ref_c5;
 
   assign delta_upper_c4 = {1'b0, cand_low_c4[WINDOW_W-1:HALF_W]} - {1'b0, ref_upper_c4} -
       {{HALF_W{1'b0}}, delta_lower_c4[HALF_W]};
@@ -347,6 +385,7 @@ module cvy_mac_cand (
     cand_low_c5    <= cand_low_c4;
     delta_c5       <= {delta_upper_c4, delta_lower_c4[HALF_W-1:0]};
     cand_up_c5     <= {cand_up_upper_c4, cand_up_lower_c4[HALF_W-1:0]};
+    ref_c5         <= ref_c4;
   end
 
   // c5: a candidate at or below the reference moves up one period; its
@@ -363,6 +402,7 @@ module cvy_mac_cand (
   reg [HALF_W:0] delta_up_upper1_c6;
   reg [DIFF_W-1:0] delta_c6;
   reg [HALF_W:0] delta_up_lower_c6;
+  reg [FRESH_W-1:0] ref_c6;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -384,6 +424,7 @@ module cvy_mac_cand (
     delta_up_upper1_c6 <= delta_c5[DIFF_W-1:HALF_W] + period_c5[DIFF_W-1:HALF_W] + 1'b1;
     delta_c6 <= delta_c5;
     delta_up_lower_c6 <= {1'b0, delta_c5[HALF_W-1:0]} + {1'b0, period_c5[HALF_W-1:0]};
+    ref_c6 <= ref_c5;
   end
 
   // c6: upper half of the distance by the carry, full freshness value
@@ -395,6 +436,7 @@ module cvy_mac_cand (
   reg [WINDOW_W-1:0] window_c7;
   reg [FRESH_W-1:0] fresh_c7;
   reg [DIFF_W-1:0] diff_c7;
+  reg [FRESH_W-1:0] ref_c7;
 
   assign delta_up_upper_c6 = delta_up_lower_c6[HALF_W] ? delta_up_upper1_c6 : delta_up_upper0_c6;
 
@@ -413,6 +455,7 @@ module cvy_mac_cand (
     window_c7 <= window_c6;
     fresh_c7  <= not_above_c6 ? cand_up_c6 : cand_c6;
     diff_c7   <= not_above_c6 ? {delta_up_upper_c6, delta_up_lower_c6[HALF_W-1:0]} : delta_c6;
+    ref_c7    <= ref_c6;
   end
 
   // c7: window check; the candidate goes out and to its lane
@@ -424,30 +467,84 @@ module cvy_mac_cand (
 
   cvy_ram_tp #(
       .DEPTH(NUM_LANE),
-      .WIDTH(FRESH_W + 1)
+      .WIDTH(2 * FRESH_W + 1)
   ) u_result (
       .clk(clk),
       .rd_en(1'b1),
       .rd_addr(rd_lane_s5),
-      .rd_data({fresh_s6, window_ok_s6}),
+      .rd_data({fresh_s6, ref_s6, window_ok_s6}),
       .wr_en(valid_c7),
       .wr_addr(lane_c7),
-      .wr_data({fresh_c7, window_ok_c7})
+      .wr_data({fresh_c7, ref_c7, window_ok_c7})
   );
 
+  // c8: candidate out, and the value for the route's next PDU
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mac_cand_valid <= 1'b0;
+      valid_c8 <= 1'b0;
     end else begin
       mac_cand_valid <= valid_c7;
+      valid_c8 <= valid_c7;
     end
   end
 
   always @(posedge clk) begin
+    lane_c8        <= lane_c7;
     mac_cand_chan  <= lane_chan(lane_c7);
     mac_cand_tag   <= tag_c7;
     mac_cand_fresh <= error_c7 ? {FRESH_W{1'b0}} : fresh_c7;
     mac_cand_use   <= ~error_c7 & window_ok_c7;
+    mac_cand_next  <= (~error_c7 & window_ok_c7) ? fresh_c7 : ref_c7;
+  end
+
+  // A chained lane takes its source's value at allocation if it is known
+  // by then, and otherwise in the cycle the source's candidate goes out.
+  assign source_now   = valid_c8 & (lane_c8 == alloc_source);
+  assign source_known = next_ready[alloc_source] | source_now;
+  assign source_value = source_now ? mac_cand_next : next_value[alloc_source];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_wait <= {NUM_LANE{1'b0}};
+      held <= {NUM_LANE{1'b0}};
+      next_ready <= {NUM_LANE{1'b0}};
+    end else begin
+      for (index = 0; index < NUM_LANE; index = index + 1) begin
+        if (alloc_valid && (alloc_lane == index[LANE_W-1:0])) begin
+          ref_wait[index] <= alloc_chain & ~source_known;
+          held[index] <= alloc_error;
+          next_ready[index] <= 1'b0;
+        end else begin
+          if (valid_c8 && (source[index] == lane_c8)) begin
+            ref_wait[index] <= 1'b0;
+          end
+          if (park_c1 && (lane_c1 == index[LANE_W-1:0])) begin
+            held[index] <= 1'b1;
+          end
+          if (inject_c0 && (start_lane == index[LANE_W-1:0])) begin
+            held[index] <= 1'b0;
+          end
+          if (valid_c8 && (lane_c8 == index[LANE_W-1:0])) begin
+            next_ready[index] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (index = 0; index < NUM_LANE; index = index + 1) begin
+      if (alloc_valid && (alloc_lane == index[LANE_W-1:0])) begin
+        source[index]   <= alloc_source;
+        lane_ref[index] <= alloc_chain ? source_value : alloc_ref;
+      end else if (ref_wait[index] && valid_c8 && (source[index] == lane_c8)) begin
+        lane_ref[index] <= mac_cand_next;
+      end
+      if (valid_c8 && (lane_c8 == index[LANE_W-1:0])) begin
+        next_value[index] <= mac_cand_next;
+      end
+    end
   end
 
 endmodule

@@ -30,7 +30,12 @@ module cvy_mac_chk (
     aes_out_tag,
     op_s1,
     lane_s1,
-    block_s1
+    block_s1,
+    alloc_a1,
+    chain_a1,
+    source_match_a1,
+    lane_wait,
+    lane_cand
 );
 
   localparam NUM_CHAN = 5;
@@ -71,6 +76,11 @@ module cvy_mac_chk (
   input logic [1:0] op_s1;
   input logic [LANE_W-1:0] lane_s1;
   input logic [2:0] block_s1;
+  input logic alloc_a1;
+  input logic chain_a1;
+  input logic [NUM_LANE-1:0] source_match_a1;
+  input logic [NUM_LANE-1:0] lane_wait;
+  input logic [NUM_LANE-1:0] lane_cand;
 
   localparam OP_BLOCK = 2'd1;
   localparam REQ_SPAN = 8 * 512;
@@ -280,6 +290,18 @@ module cvy_mac_chk (
             mac_res_chan
         )
     );
+
+  // A chained request finds exactly one busy lane of its channel holding
+  // the older request it names.
+  a_chain_source :
+  assert property (alloc_a1 && chain_a1 |-> $onehot(source_match_a1))
+  else $error("chained MAC request finds %0d source lanes", $countones($sampled(source_match_a1)));
+
+  // A lane still waiting for its reference, or held with its cells in,
+  // issues no block, so its candidate is never late for its next turn.
+  a_wait_no_block :
+  assert property (op_s1 == OP_BLOCK |-> !lane_wait[lane_s1] || lane_cand[lane_s1])
+  else $error("lane %0d issues a block before its candidate has started", $sampled(lane_s1));
 
   // key command
   a_key_one :

@@ -12,11 +12,11 @@ module cvy_mac_slot (
     info_payload_len_s2,
     info_mac_pos_s2,
     info_mac_len_s2,
-    info_ref_s2,
     info_complete_s2,
     data_s2,
     fresh_rd_lane_s5,
     fresh_s6,
+    ref_s6,
     window_ok_s6,
     key_rd_lane_s6,
     lane_key_s7,
@@ -61,11 +61,11 @@ module cvy_mac_slot (
   input wire [POS_W-1:0] info_payload_len_s2;
   input wire [POS_W-1:0] info_mac_pos_s2;
   input wire [MAC_LEN_W-1:0] info_mac_len_s2;
-  input wire [FRESH_W-1:0] info_ref_s2;
   input wire info_complete_s2;
   input wire [2*CELL_W-1:0] data_s2;
   output wire [LANE_W-1:0] fresh_rd_lane_s5;
   input wire [FRESH_W-1:0] fresh_s6;
+  input wire [FRESH_W-1:0] ref_s6;
   input wire window_ok_s6;
   output wire [LANE_W-1:0] key_rd_lane_s6;
   input wire [2*BLOCK_W-1:0] lane_key_s7;
@@ -168,7 +168,7 @@ module cvy_mac_slot (
     last_s8  <= last_s7;
   end
 
-  // profile and reference, carried along
+  // profile, carried along
   reg [TAG_W-1:0] tag_s3;
   reg [TAG_W-1:0] tag_s4;
   reg [TAG_W-1:0] tag_s5;
@@ -193,10 +193,6 @@ module cvy_mac_slot (
   reg [MAC_LEN_W-1:0] mac_len_s6;
   reg [MAC_LEN_W-1:0] mac_len_s7;
   reg [MAC_LEN_W-1:0] mac_len_s8;
-  reg [FRESH_W-1:0] ref_s3;
-  reg [FRESH_W-1:0] ref_s4;
-  reg [FRESH_W-1:0] ref_s5;
-  reg [FRESH_W-1:0] ref_s6;
   reg [FRESH_W-1:0] ref_s7;
   reg [FRESH_W-1:0] ref_s8;
   reg complete_s3;
@@ -245,12 +241,6 @@ module cvy_mac_slot (
     mac_len_s6     <= mac_len_s5;
     mac_len_s7     <= mac_len_s6;
     mac_len_s8     <= mac_len_s7;
-    ref_s3         <= info_ref_s2;
-    ref_s4         <= ref_s3;
-    ref_s5         <= ref_s4;
-    ref_s6         <= ref_s5;
-    ref_s7         <= ref_s6;
-    ref_s8         <= ref_s7;
     complete_s3    <= info_complete_s2;
     complete_s4    <= complete_s3;
     complete_s5    <= complete_s4;
@@ -357,6 +347,7 @@ module cvy_mac_slot (
 
   always @(posedge clk) begin
     fresh_s7        <= fresh_s6;
+    ref_s7          <= ref_s6;
     window_ok_s7    <= window_ok_s6;
     tail_s7         <= tail_twice_s6[{1'b0, tail_rotate_s6, 3'b000}+:BLOCK_W];
     payload_byte_s7 <= payload_byte_s6;
@@ -417,6 +408,7 @@ module cvy_mac_slot (
     chain_s8     <= {NUM_BYTES{chain_s7 & ~load_due_s7}};
     window_ok_s8 <= window_ok_s7;
     fresh_s8     <= fresh_s7;
+    ref_s8       <= ref_s7;
   end
 
   // s8: issue, chained on the lane's previous result

@@ -74,6 +74,8 @@ module cvy_sta (
     sta_mac_req_key_idx,
     sta_mac_req_data_id,
     sta_mac_req_ref,
+    sta_mac_req_chain,
+    sta_mac_req_prev,
     mac_req_room,
     mac_res_valid,
     mac_res_chan,
@@ -87,7 +89,8 @@ module cvy_sta (
     mac_cand_chan,
     mac_cand_tag,
     mac_cand_fresh,
-    mac_cand_use
+    mac_cand_use,
+    mac_cand_next
 );
 
   `include "cvy_defs.vh"
@@ -177,6 +180,8 @@ module cvy_sta (
   output wire [KEY_IDX_W-1:0] sta_mac_req_key_idx;
   output wire [DATA_ID_W-1:0] sta_mac_req_data_id;
   output wire [FRESH_W-1:0] sta_mac_req_ref;
+  output wire sta_mac_req_chain;
+  output wire [ROQ_IDX_W-1:0] sta_mac_req_prev;
   input wire [NUM_CHAN-1:0] mac_req_room;
   input wire mac_res_valid;
   input wire [CHAN_W-1:0] mac_res_chan;
@@ -191,6 +196,7 @@ module cvy_sta (
   input wire [TAG_W-1:0] mac_cand_tag;
   input wire [FRESH_W-1:0] mac_cand_fresh;
   input wire mac_cand_use;
+  input wire [FRESH_W-1:0] mac_cand_next;
 
   // per-channel queue signals
   wire [NUM_CHAN-1:0] lk_pending;
@@ -261,6 +267,8 @@ module cvy_sta (
   wire [NUM_CHAN*ROQ_IDX_W-1:0] front_entry;
   wire [NUM_CHAN*FIELDS_W-1:0] front_fields;
   wire [NUM_CHAN*FRESH_W-1:0] front_ref;
+  wire [NUM_CHAN-1:0] front_chain;
+  wire [NUM_CHAN*ROQ_IDX_W-1:0] front_prev;
   wire [NUM_CHAN-1:0] read_req;
   wire [NUM_CHAN*STATE_IDX_W-1:0] read_index;
   wire [NUM_CHAN-1:0] read_grant;
@@ -282,9 +290,11 @@ module cvy_sta (
   // the rate check keeps 48 bits of ns, enough for its modulo 2^64 time
   wire [NUM_CHAN-1:0] unused_stamp_bits;
 
-  // the result's reference and replay bit and the candidate's channel are
-  // implied by the tag
-  assign unused_mac_bits = ^{mac_res_replay, mac_res_ref, mac_cand_chan};
+  // The result's reference and replay bit and the candidate's channel are
+  // implied by the tag. A prediction takes the candidate's value for the
+  // next PDU, which already accounts for its window.
+  assign unused_mac_bits = ^{mac_res_replay, mac_res_ref, mac_cand_chan, mac_cand_fresh,
+      mac_cand_use};
 
   assign res_secured = (lkp_rsp_hit != HIT_NONE) &&
       (lkp_rsp_action[ACT_SEC_PROF_LSB+:PROF_W] != {PROF_W{1'b0}});
@@ -333,8 +343,7 @@ module cvy_sta (
           .res_state_idx(lkp_rsp_action[ACT_STATE_IDX_LSB+:STATE_IDX_W]),
           .cand_valid(cand_here),
           .cand_entry(mac_cand_tag[ROQ_IDX_W-1:0]),
-          .cand_fresh(mac_cand_fresh),
-          .cand_use(mac_cand_use),
+          .cand_next(mac_cand_next),
           .result_valid(result_here),
           .result_entry(mac_res_tag[ROQ_IDX_W-1:0]),
           .replay_valid(replay_valid && (replay_chan == CHAN_ID)),
@@ -354,7 +363,9 @@ module cvy_sta (
           .req_replay(front_replay[chan]),
           .req_entry(front_entry[chan*ROQ_IDX_W+:ROQ_IDX_W]),
           .req_fields(front_fields[chan*FIELDS_W+:FIELDS_W]),
-          .req_ref(front_ref[chan*FRESH_W+:FRESH_W])
+          .req_ref(front_ref[chan*FRESH_W+:FRESH_W]),
+          .req_chain(front_chain[chan]),
+          .req_prev(front_prev[chan*ROQ_IDX_W+:ROQ_IDX_W])
       );
 
       cvy_sta_roq #(
@@ -588,6 +599,8 @@ module cvy_sta (
       .front_entry(front_entry),
       .front_fields(front_fields),
       .front_ref(front_ref),
+      .front_chain(front_chain),
+      .front_prev(front_prev),
       .replay_valid(replay_valid),
       .replay_chan(replay_chan),
       .replay_entry(replay_entry),
@@ -607,6 +620,8 @@ module cvy_sta (
       .sta_mac_req_key_idx(sta_mac_req_key_idx),
       .sta_mac_req_data_id(sta_mac_req_data_id),
       .sta_mac_req_ref(sta_mac_req_ref),
+      .sta_mac_req_chain(sta_mac_req_chain),
+      .sta_mac_req_prev(sta_mac_req_prev),
       .sent_fields(sent_fields)
   );
 

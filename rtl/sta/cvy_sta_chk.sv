@@ -35,6 +35,8 @@ module cvy_sta_chk (
     sta_mac_req_chan,
     sta_mac_req_tag,
     sta_mac_req_replay,
+    sta_mac_req_chain,
+    sta_mac_req_prev,
     mac_req_room,
     mac_res_valid,
     mac_res_chan,
@@ -91,6 +93,8 @@ module cvy_sta_chk (
   input wire [CHAN_W-1:0] sta_mac_req_chan;
   input wire [TAG_W-1:0] sta_mac_req_tag;
   input wire sta_mac_req_replay;
+  input wire sta_mac_req_chain;
+  input wire [ROQ_IDX_W-1:0] sta_mac_req_prev;
   input wire [NUM_CHAN-1:0] mac_req_room;
   input wire mac_res_valid;
   input wire [CHAN_W-1:0] mac_res_chan;
@@ -125,6 +129,9 @@ module cvy_sta_chk (
   // tags that may be requested again: those of a channel with a replay since
   // their last request, because a drop never sends a PDU back for a new MAC
   logic [(1<<TAG_W)-1:0] again_ok;
+  // candidates in by the previous cycle, and by the one before it
+  logic [(1<<TAG_W)-1:0] cand_in;
+  logic [(1<<TAG_W)-1:0] cand_old;
   logic replay_d1;
   logic [CHAN_W-1:0] replay_chan_d1;
 
@@ -150,6 +157,8 @@ module cvy_sta_chk (
       mac_open <= '0;
       mac_open_replay <= '0;
       again_ok <= '0;
+      cand_in <= '0;
+      cand_old <= '0;
       replay_d1 <= 1'b0;
       replay_chan_d1 <= '0;
     end else begin
@@ -237,6 +246,37 @@ module cvy_sta_chk (
               "MAC request for tag %h repeated without a replay of its channel", sta_mac_req_tag
           );
       end
+      // A chained request names an open request of its channel whose
+      // candidate had not come before the cycle the request was picked in,
+      // so the source is still in a lane of the MAC unit.
+      if (sta_mac_req_valid && sta_mac_req_chain) begin
+        a_mac_chain_open :
+        assert (mac_open[{sta_mac_req_chan, sta_mac_req_prev}] &&
+                (sta_mac_req_prev != sta_mac_req_tag[ROQ_IDX_W-1:0]))
+        else
+          $error(
+              "MAC request for tag %h chained to entry %0d without an open request",
+              sta_mac_req_tag,
+              sta_mac_req_prev
+          );
+        a_mac_chain_early :
+        assert (!cand_old[{sta_mac_req_chan, sta_mac_req_prev}])
+        else
+          $error(
+              "MAC request for tag %h chained to entry %0d, whose candidate came two cycles before",
+              sta_mac_req_tag,
+              sta_mac_req_prev
+          );
+      end
+      cand_old <= cand_in;
+      if (mac_cand_valid) begin
+        cand_in[mac_cand_tag] <= 1'b1;
+      end
+      if (sta_mac_req_valid) begin
+        cand_in[sta_mac_req_tag]  <= 1'b0;
+        cand_old[sta_mac_req_tag] <= 1'b0;
+      end
+
       if (retire_valid) begin
         a_outcome_no_mac_open :
         assert (!mac_open[{retire_chan, retire_entry}])
@@ -453,6 +493,8 @@ bind cvy_sta cvy_sta_chk u_cvy_sta_chk (
     .sta_mac_req_chan(sta_mac_req_chan),
     .sta_mac_req_tag(sta_mac_req_tag),
     .sta_mac_req_replay(sta_mac_req_replay),
+    .sta_mac_req_chain(sta_mac_req_chain),
+    .sta_mac_req_prev(sta_mac_req_prev),
     .mac_req_room(mac_req_room),
     .mac_res_valid(mac_res_valid),
     .mac_res_chan(mac_res_chan),

@@ -7,6 +7,8 @@ module cvy_sta_macreq (
     front_entry,
     front_fields,
     front_ref,
+    front_chain,
+    front_prev,
     replay_valid,
     replay_chan,
     replay_entry,
@@ -26,6 +28,8 @@ module cvy_sta_macreq (
     sta_mac_req_key_idx,
     sta_mac_req_data_id,
     sta_mac_req_ref,
+    sta_mac_req_chain,
+    sta_mac_req_prev,
     sent_fields
 );
 
@@ -42,6 +46,8 @@ module cvy_sta_macreq (
   input wire [NUM_CHAN*ROQ_IDX_W-1:0] front_entry;
   input wire [NUM_CHAN*FIELDS_W-1:0] front_fields;
   input wire [NUM_CHAN*FRESH_W-1:0] front_ref;
+  input wire [NUM_CHAN-1:0] front_chain;
+  input wire [NUM_CHAN*ROQ_IDX_W-1:0] front_prev;
   input wire replay_valid;
   input wire [CHAN_W-1:0] replay_chan;
   input wire [ROQ_IDX_W-1:0] replay_entry;
@@ -61,6 +67,8 @@ module cvy_sta_macreq (
   output wire [KEY_IDX_W-1:0] sta_mac_req_key_idx;
   output wire [DATA_ID_W-1:0] sta_mac_req_data_id;
   output reg [FRESH_W-1:0] sta_mac_req_ref;
+  output reg sta_mac_req_chain;
+  output reg [ROQ_IDX_W-1:0] sta_mac_req_prev;
   output reg [FIELDS_W-1:0] sent_fields;
 
   integer chan;
@@ -83,6 +91,8 @@ module cvy_sta_macreq (
   reg [ROQ_IDX_W-1:0] pick_entry;
   reg [FRESH_W-1:0] pick_ref;
   reg [FIELDS_W-1:0] pick_fields;
+  reg pick_chain;
+  reg [ROQ_IDX_W-1:0] pick_prev;
 
   // Room is a lane count that the request sent in this cycle has not yet
   // reduced, so a channel sent to in this cycle is skipped for one cycle.
@@ -119,6 +129,8 @@ module cvy_sta_macreq (
     pick_entry = {ROQ_IDX_W{1'b0}};
     pick_ref = {FRESH_W{1'b0}};
     pick_fields = {FIELDS_W{1'b0}};
+    pick_chain = 1'b0;
+    pick_prev = {ROQ_IDX_W{1'b0}};
     for (chan = 0; chan < NUM_CHAN; chan = chan + 1) begin
       if (pick[chan]) begin
         pick_chan = chan[CHAN_W-1:0];
@@ -130,6 +142,8 @@ module cvy_sta_macreq (
           pick_entry  = front_entry[chan*ROQ_IDX_W+:ROQ_IDX_W];
           pick_ref    = front_ref[chan*FRESH_W+:FRESH_W];
           pick_fields = front_fields[chan*FIELDS_W+:FIELDS_W];
+          pick_chain  = front_chain[chan];
+          pick_prev   = front_prev[chan*ROQ_IDX_W+:ROQ_IDX_W];
         end
       end
     end
@@ -174,6 +188,8 @@ module cvy_sta_macreq (
     sta_mac_req_replay <= pick_replay;
     out_entry <= pick_entry;
     sta_mac_req_ref <= pick_ref;
+    sta_mac_req_chain <= pick_chain;
+    sta_mac_req_prev <= pick_prev;
     sent_fields <= pick_fields;
   end
 

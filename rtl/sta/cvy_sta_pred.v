@@ -19,8 +19,7 @@ module cvy_sta_pred (
     res_state_idx,
     cand_valid,
     cand_entry,
-    cand_fresh,
-    cand_use,
+    cand_next,
     result_valid,
     result_entry,
     replay_valid,
@@ -40,7 +39,9 @@ module cvy_sta_pred (
     req_replay,
     req_entry,
     req_fields,
-    req_ref
+    req_ref,
+    req_chain,
+    req_prev
 );
 
   `include "cvy_defs.vh"
@@ -57,14 +58,11 @@ module cvy_sta_pred (
   localparam NUM_GROUP = 8;
   localparam WIDE = GROUP_W * NUM_GROUP;
 
-  localparam [2:0] STEP_IDLE = 3'd0;
-  localparam [2:0] STEP_MATCH = 3'd1;
-  localparam [2:0] STEP_ENCODE = 3'd2;
-  localparam [2:0] STEP_DECIDE = 3'd3;
-  localparam [2:0] STEP_CAND = 3'd4;
-  localparam [2:0] STEP_READ = 3'd5;
-  localparam [2:0] STEP_WAIT = 3'd6;
-  localparam [2:0] STEP_SEND = 3'd7;
+  // where a target's reference comes from
+  localparam [1:0] REF_READ = 2'd0;
+  localparam [1:0] REF_RAM = 2'd1;
+  localparam [1:0] REF_CHAIN = 2'd2;
+  localparam [1:0] REF_VALUE = 2'd3;
 
   input wire clk;
   input wire rst_n;
@@ -86,8 +84,7 @@ module cvy_sta_pred (
   input wire [STATE_IDX_W-1:0] res_state_idx;
   input wire cand_valid;
   input wire [ROQ_IDX_W-1:0] cand_entry;
-  input wire [FRESH_W-1:0] cand_fresh;
-  input wire cand_use;
+  input wire [FRESH_W-1:0] cand_next;
   input wire result_valid;
   input wire [ROQ_IDX_W-1:0] result_entry;
   input wire replay_valid;
@@ -104,10 +101,12 @@ module cvy_sta_pred (
   input wire [FRESH_W-1:0] read_fresh;
   output wire req_valid;
   input wire req_take;
-  output reg req_replay;
+  output wire req_replay;
   output wire [ROQ_IDX_W-1:0] req_entry;
-  output wire [FIELDS_W-1:0] req_fields;
+  output reg [FIELDS_W-1:0] req_fields;
   output reg [FRESH_W-1:0] req_ref;
+  output wire req_chain;
+  output wire [ROQ_IDX_W-1:0] req_prev;
 
   integer entry;
 
@@ -121,7 +120,6 @@ module cvy_sta_pred (
   reg [DEPTH-1:0] can_flag;
   reg [DEPTH-1:0] live;
   reg [DEPTH-1:0] cand_have;
-  reg [DEPTH-1:0] cand_ok;
   reg [DEPTH-1:0] wait_flag;
   reg [DEPTH-1:0] stale;
   reg [STATE_IDX_W-1:0] route[0:DEPTH-1];
@@ -137,7 +135,9 @@ module cvy_sta_pred (
   reg [DEPTH-1:0] mark;
   reg [DEPTH-1:0] key_hit;
   reg [DEPTH-1:0] cand_hit;
-  reg [DEPTH-1:0] cand_drop;
+  reg [DEPTH-1:0] claim_hit;
+  reg [DEPTH-1:0] undo_hit;
+  reg [DEPTH-1:0] undo_front;
   wire [PTR_W-1:0] granted;
   wire [IDX_W-1:0] head_idx;
   wire head_ahead;
@@ -153,8 +153,9 @@ module cvy_sta_pred (
   wire [IDX_W-1:0] stale_idx;
   wire stale_ready;
 
-  // front of the walk
-  wire [IDX_W-1:0] walk_idx;
+  // scan ahead of the requests
+  reg [PTR_W-1:0] scan_ptr;
+  wire [IDX_W-1:0] scan_idx;
   wire [PTR_W-1:0] read_ptr;
   wire [IDX_W-1:0] read_idx;
   wire front_ok;
@@ -172,30 +173,97 @@ module cvy_sta_pred (
   wire [CELL_IDX_W-1:0] handle_f1;
   wire [LEN_W-1:0] len_f1;
   wire secured_f1;
-
-  // search over the older entries
-  reg [2:0] step;
-  reg retry;
-  reg [IDX_W-1:0] target_idx;
-  reg [STATE_IDX_W-1:0] target_route;
-  wire [IDX_W-1:0] target_rel;
-  wire [IDX_W-1:0] next_target_idx;
-  wire front_go;
-  reg [WIDE-1:0] pending_vec;
-  reg [WIDE-1:0] usable_vec;
-  reg [WIDE-1:0] search_wrap;
-  wire [WIDE-1:0] usable_wrapped;
-  reg any_pending;
-  reg found_wrapped;
-  reg found_any;
-  reg [ROQ_IDX_W-1:0] pick_wrapped;
-  reg [ROQ_IDX_W-1:0] pick_any;
-  wire [FIELDS_W-1:0] sent_rdata;
   wire [FIELDS_W-1:0] front_fields;
-  wire [ROQ_IDX_W-1:0] pick;
+  wire front_go;
+
+  // s0: pick of a re-prediction first, else of the secured front
+  wire pick_s0;
+  wire pick_front_s0;
+  wire [IDX_W-1:0] pick_idx_s0;
+  wire [STATE_IDX_W-1:0] pick_route_s0;
+
+  // target stages
+  reg valid_s1;
+  reg front_s1;
+  reg [IDX_W-1:0] idx_s1;
+  reg [PTR_W-1:0] ptr_s1;
+  reg [STATE_IDX_W-1:0] route_s1;
+  reg valid_s2;
+  reg front_s2;
+  reg [IDX_W-1:0] idx_s2;
+  reg [PTR_W-1:0] ptr_s2;
+  reg [STATE_IDX_W-1:0] route_s2;
+  reg valid_s3;
+  reg front_s3;
+  reg [IDX_W-1:0] idx_s3;
+  reg [PTR_W-1:0] ptr_s3;
+  reg [STATE_IDX_W-1:0] route_s3;
+  reg valid_s4;
+  reg front_s4;
+  reg [IDX_W-1:0] idx_s4;
+  reg [PTR_W-1:0] ptr_s4;
+  reg [STATE_IDX_W-1:0] route_s4;
+  reg [1:0] source_s4;
+  reg [IDX_W-1:0] prev_s4;
+  reg [FRESH_W-1:0] ref_s4;
+  reg valid_s5;
+  reg front_s5;
+  reg [IDX_W-1:0] idx_s5;
+  reg [PTR_W-1:0] ptr_s5;
+  reg [STATE_IDX_W-1:0] route_s5;
+  reg [1:0] source_s5;
+  reg read_sent_s5;
+  reg read_open;
+  reg [IDX_W-1:0] prev_s5;
+
+  // s1 match and s2 encode
+  wire [IDX_W-1:0] rel_s1;
+  reg [WIDE-1:0] older_s2;
+  reg [WIDE-1:0] older_stale_s2;
+  reg [WIDE-1:0] wrap_s2;
+  wire [WIDE-1:0] live_wide;
+  wire [WIDE-1:0] older_live_s2;
+  wire [WIDE-1:0] older_wrapped_s2;
+  wire [WIDE-1:0] stale_wrapped_s2;
+  reg found_s3;
+  reg found_wrapped_s3;
+  reg [ROQ_IDX_W-1:0] pick_wrapped_s3;
+  reg [ROQ_IDX_W-1:0] pick_any_s3;
+  reg stale_found_s3;
+  reg stale_found_wrapped_s3;
+  reg [ROQ_IDX_W-1:0] stale_wrapped_s3;
+  reg [ROQ_IDX_W-1:0] stale_any_s3;
+  wire [IDX_W-1:0] prev_s3;
+  wire [IDX_W-1:0] prev_stale_s3;
+
+  // s3 decide
+  wire gone_s3;
+  wire abort_s3;
+  wire [1:0] source_s3;
+  wire catch_s3;
+  wire catch_s4;
+  wire catch_s5;
   wire [FRESH_W-1:0] cand_rdata;
-  wire take;
-  wire take_front;
+  wire [FIELDS_W-1:0] sent_rdata;
+
+  // stage moves
+  wire take_s5;
+  wire free_s5;
+  wire move_s4;
+  wire free_s4;
+  wire move_s3;
+  wire free_s3;
+  wire move_s2;
+  wire free_s2;
+  wire move_s1;
+  wire free_s1;
+  wire flush;
+  wire [5:1] cancel;
+  reg [1:0] front_hold;
+  reg rewind;
+  reg [PTR_W-1:0] rewind_ptr;
+  reg [PTR_W-1:0] scan_next;
+  reg [PTR_W-1:0] walk_next;
   wire unused_entry_bits;
 
   // highest set bit, eight groups of eight
@@ -305,26 +373,15 @@ module cvy_sta_pred (
       .wr_data({pdu_handle_valid, pdu_handle, pdu_len})
   );
 
-  // The front is read a cycle ahead, past a plain entry at once. Both
-  // pointers are compared as registered, so the entry's words were written
-  // in an earlier cycle than the read. A taken request moves the walk only
-  // at the clock edge, which keeps the room input off the read address, so
-  // the next front is read one cycle later.
-  assign walk_idx   = walk_ptr[IDX_W-1:0];
+  // The scan reads the front a cycle ahead, past a plain entry at once.
+  // Both pointers are compared as registered, so the entry's words were
+  // written in an earlier cycle than the read. A picked front moves the
+  // scan only at the clock edge, so the next front is read one cycle later.
+  assign scan_idx   = scan_ptr[IDX_W-1:0];
   assign pass_plain = front_valid_f1 && !secured_f1;
-  assign read_ptr   = walk_ptr + {{(PTR_W - 1) {1'b0}}, pass_plain};
+  assign read_ptr   = scan_ptr + {{(PTR_W - 1) {1'b0}}, pass_plain};
   assign read_idx   = read_ptr[IDX_W-1:0];
   assign front_ok   = (read_ptr != res_ptr) && (read_ptr != pdu_ptr);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      walk_ptr <= {PTR_W{1'b0}};
-      front_valid_f1 <= 1'b0;
-    end else begin
-      walk_ptr <= read_ptr + {{(PTR_W - 1) {1'b0}}, take_front};
-      front_valid_f1 <= front_ok && !take_front;
-    end
-  end
 
   always @(posedge clk) begin
     front_can_f1 <= can_flag[read_idx];
@@ -333,9 +390,13 @@ module cvy_sta_pred (
   assign {info_secured_f1, prof_f1, key_idx_f1, data_id_f1, route_f1} = info_f1;
   assign {handle_valid_f1, handle_f1, len_f1} = data_f1;
   assign secured_f1 = front_can_f1 && info_secured_f1 && handle_valid_f1;
+  assign front_go = front_valid_f1 && secured_f1;
 
-  // Oldest entry that waits for re-prediction, has no request open and is
-  // not in the commit pipeline. Entries below the retire index have wrapped.
+  // Oldest entry that waits for re-prediction and is not in the commit
+  // pipeline. It is picked once its open request has its result. A younger
+  // one is not picked meanwhile, because it would only find the older one
+  // stale and be sent back, again and again, ahead of the fronts. Entries
+  // below the retire index have wrapped.
   assign retire_idx = retire_ptr[IDX_W-1:0];
   assign granted = head_ptr - retire_ptr;
 
@@ -343,7 +404,7 @@ module cvy_sta_pred (
     eligible_vec <= {WIDE{1'b0}};
     stale_wrap   <= {WIDE{1'b0}};
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin
-      eligible_vec[entry] <= stale[entry] && !wait_flag[entry] &&
+      eligible_vec[entry] <= stale[entry] &&
           ({{(PTR_W - IDX_W) {1'b0}}, entry[IDX_W-1:0] - retire_idx} >= granted);
       stale_wrap[entry] <= (entry < retire_idx);
     end
@@ -375,132 +436,318 @@ module cvy_sta_pred (
   assign stale_ungranted = head_near && (head_ahead ? (stale_past_head || stale_before_retire) :
       (stale_past_head && stale_before_retire));
 
-  assign front_go = front_valid_f1 && secured_f1;
-  assign next_target_idx = stale_ready ? stale_idx : walk_idx;
+  // Stage moves, each stage waits only for the one ahead of it. The offer
+  // stage is free again in the cycle after a take, which keeps the take off
+  // the moves; the request register sends a channel every other cycle at
+  // most anyway.
+  assign take_s5 = req_valid && req_take;
+  assign free_s5 = !valid_s5;
+  assign move_s4 = valid_s4 && free_s5;
+  assign free_s4 = !valid_s4 || move_s4;
+  assign move_s3 = valid_s3 && !abort_s3 && free_s4;
+  assign free_s3 = !valid_s3 || move_s3;
+  assign move_s2 = valid_s2 && free_s3;
+  assign free_s2 = !valid_s2 || move_s2;
+  assign move_s1 = valid_s1 && free_s2;
+  assign free_s1 = !valid_s1 || move_s1;
 
-  // search steps for a re-prediction first, else for a secured front
-  assign take = (step == STEP_SEND) && req_take;
-  assign take_front = take && !retry;
+  // A replay of the channel marks entries that targets in flight may have
+  // searched past, so they are all given back, and none is offered in that
+  // cycle. A target whose youngest older entry is stale is given back with
+  // the targets behind it.
+  assign flush = replay_q;
+  assign cancel[5] = flush && valid_s5;
+  assign cancel[4] = flush && valid_s4;
+  assign cancel[3] = (flush || abort_s3) && valid_s3;
+  assign cancel[2] = (flush || abort_s3) && valid_s2;
+  assign cancel[1] = (flush || abort_s3) && valid_s1;
 
+  // A target given back is often a front whose predecessor is stale, and
+  // that predecessor reaches the stale pick only three cycles after it is
+  // given back too. Fronts wait that long, so the older PDU goes first.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      step <= STEP_IDLE;
+      front_hold <= 2'd0;
+    end else if (|cancel) begin
+      front_hold <= 2'd3;
+    end else if (front_hold != 2'd0) begin
+      front_hold <= front_hold - 2'd1;
+    end
+  end
+
+  assign pick_s0 = free_s1 && !flush && !abort_s3 &&
+      (stale_ready || (front_go && (front_hold == 2'd0)));
+  assign pick_front_s0 = pick_s0 && !stale_ready;
+  assign pick_idx_s0 = stale_ready ? stale_idx : scan_idx;
+  assign pick_route_s0 = stale_ready ? route[stale_idx] : route_f1;
+
+  // the oldest front given back is where the scan starts again
+  always @(*) begin
+    rewind = 1'b0;
+    rewind_ptr = scan_ptr;
+    if (cancel[1] && front_s1) begin
+      rewind = 1'b1;
+      rewind_ptr = ptr_s1;
+    end
+    if (cancel[2] && front_s2) begin
+      rewind = 1'b1;
+      rewind_ptr = ptr_s2;
+    end
+    if (cancel[3] && front_s3) begin
+      rewind = 1'b1;
+      rewind_ptr = ptr_s3;
+    end
+    if (cancel[4] && front_s4) begin
+      rewind = 1'b1;
+      rewind_ptr = ptr_s4;
+    end
+    if (cancel[5] && front_s5) begin
+      rewind = 1'b1;
+      rewind_ptr = ptr_s5;
+    end
+  end
+
+  always @(*) begin
+    if (rewind) begin
+      scan_next = rewind_ptr;
     end else begin
-      case (step)
-        STEP_IDLE: begin
-          if (stale_ready || front_go) begin
-            step <= STEP_MATCH;
-          end
-        end
-        STEP_MATCH: step <= STEP_ENCODE;
-        STEP_ENCODE: step <= STEP_DECIDE;
-        STEP_DECIDE: begin
-          if (any_pending) begin
-            step <= STEP_IDLE;
-          end else if (found_any) begin
-            step <= STEP_CAND;
-          end else begin
-            step <= STEP_READ;
-          end
-        end
-        STEP_CAND: step <= STEP_SEND;
-        STEP_READ: begin
-          if (read_grant) begin
-            step <= STEP_WAIT;
-          end
-        end
-        STEP_WAIT: begin
-          if (read_done) begin
-            step <= STEP_SEND;
-          end
-        end
-        STEP_SEND: begin
-          if (req_take) begin
-            step <= STEP_IDLE;
-          end
-        end
-        default: step <= STEP_IDLE;
-      endcase
+      scan_next = read_ptr + {{(PTR_W - 1) {1'b0}}, pick_front_s0};
+    end
+  end
+
+  // The walk seen by the queue stops at the oldest front still in flight,
+  // so it passes a secured PDU only once its request has been taken.
+  always @(*) begin
+    walk_next = scan_next;
+    if (pick_front_s0) begin
+      walk_next = scan_ptr;
+    end
+    if (valid_s1 && front_s1 && !cancel[1]) begin
+      walk_next = ptr_s1;
+    end
+    if (valid_s2 && front_s2 && !cancel[2]) begin
+      walk_next = ptr_s2;
+    end
+    if (valid_s3 && front_s3 && !cancel[3]) begin
+      walk_next = ptr_s3;
+    end
+    if (valid_s4 && front_s4 && !cancel[4]) begin
+      walk_next = ptr_s4;
+    end
+    if (valid_s5 && front_s5 && !cancel[5]) begin
+      walk_next = ptr_s5;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      retry <= 1'b0;
-      req_replay <= 1'b0;
-      target_idx <= {IDX_W{1'b0}};
-    end else if (step == STEP_IDLE) begin
-      retry <= stale_ready;
-      req_replay <= stale_ready;
-      target_idx <= next_target_idx;
+      scan_ptr <= {PTR_W{1'b0}};
+      walk_ptr <= {PTR_W{1'b0}};
+      front_valid_f1 <= 1'b0;
+    end else begin
+      scan_ptr <= scan_next;
+      walk_ptr <= walk_next;
+      front_valid_f1 <= front_ok && !pick_front_s0 && !rewind;
     end
   end
 
-  always @(posedge clk) begin
-    if (step == STEP_IDLE) begin
-      target_route <= stale_ready ? route[stale_idx] : route_f1;
+  // stage valids
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+      valid_s2 <= 1'b0;
+      valid_s3 <= 1'b0;
+      valid_s4 <= 1'b0;
+      valid_s5 <= 1'b0;
+    end else begin
+      if (pick_s0) begin
+        valid_s1 <= 1'b1;
+      end else if (move_s1 || cancel[1]) begin
+        valid_s1 <= 1'b0;
+      end
+      if (move_s1 && !cancel[1]) begin
+        valid_s2 <= 1'b1;
+      end else if (move_s2 || cancel[2]) begin
+        valid_s2 <= 1'b0;
+      end
+      if (move_s2 && !cancel[2]) begin
+        valid_s3 <= 1'b1;
+      end else if (move_s3 || cancel[3]) begin
+        valid_s3 <= 1'b0;
+      end
+      if (move_s3 && !cancel[3]) begin
+        valid_s4 <= 1'b1;
+      end else if (move_s4 || cancel[4]) begin
+        valid_s4 <= 1'b0;
+      end
+      if (move_s4 && !cancel[4]) begin
+        valid_s5 <= 1'b1;
+      end else if (take_s5 || cancel[5]) begin
+        valid_s5 <= 1'b0;
+      end
     end
   end
 
-  // Live entries older than the target and of its route. The youngest is
-  // the one furthest from the retire index.
-  assign target_rel = target_idx - retire_idx;
-
+  // s0 to s1: the target, with the route of a front written now so that
+  // the next target sees it
   always @(posedge clk) begin
-    pending_vec <= {WIDE{1'b0}};
-    usable_vec  <= {WIDE{1'b0}};
-    search_wrap <= {WIDE{1'b0}};
-    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
-      pending_vec[entry] <= live[entry] && (route[entry] == target_route) &&
-          ((entry[IDX_W-1:0] - retire_idx) < target_rel) && !cand_have[entry];
-      usable_vec[entry] <= live[entry] && (route[entry] == target_route) &&
-          ((entry[IDX_W-1:0] - retire_idx) < target_rel) && cand_have[entry] && cand_ok[entry];
-      search_wrap[entry] <= (entry < retire_idx);
+    if (free_s1) begin
+      front_s1 <= !stale_ready;
+      idx_s1   <= pick_idx_s0;
+      ptr_s1   <= scan_ptr;
+      route_s1 <= pick_route_s0;
+    end
+    if (pick_front_s0) begin
+      route[scan_idx] <= route_f1;
     end
   end
 
-  assign usable_wrapped = usable_vec & search_wrap;
+  // s1: live entries of the target's route older than the target
+  assign rel_s1 = idx_s1 - retire_idx;
 
   always @(posedge clk) begin
-    any_pending   <= |pending_vec;
-    found_wrapped <= |usable_wrapped;
-    found_any     <= |usable_vec;
-    pick_wrapped  <= highest(usable_wrapped);
-    pick_any      <= highest(usable_vec);
+    if (free_s2) begin
+      front_s2 <= front_s1;
+      idx_s2 <= idx_s1;
+      ptr_s2 <= ptr_s1;
+      route_s2 <= route_s1;
+      older_s2 <= {WIDE{1'b0}};
+      older_stale_s2 <= {WIDE{1'b0}};
+      wrap_s2 <= {WIDE{1'b0}};
+      for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+        older_s2[entry] <= live[entry] && (route[entry] == route_s1) &&
+            ((entry[IDX_W-1:0] - retire_idx) < rel_s1);
+        older_stale_s2[entry] <= stale[entry] && (route[entry] == route_s1) &&
+            ((entry[IDX_W-1:0] - retire_idx) < rel_s1);
+        wrap_s2[entry] <= (entry < retire_idx);
+      end
+    end
   end
 
-  assign pick = found_wrapped ? pick_wrapped : pick_any;
+  // s2: the youngest of them is the one furthest from the retire index,
+  // found also among the stale ones alone. One that has been committed
+  // since s1 drops out here, as its entry can be taken again soon after.
+  assign live_wide = {{(WIDE - DEPTH) {1'b0}}, live};
+  assign older_live_s2 = older_s2 & live_wide;
+  assign older_wrapped_s2 = older_live_s2 & wrap_s2;
+  assign stale_wrapped_s2 = older_stale_s2 & wrap_s2;
 
-  // entry numbers come in at the widest queue's width
-  assign unused_entry_bits = ^{cand_entry, result_entry, replay_entry, retire_entry, pick,
-      stale_pick};
+  always @(posedge clk) begin
+    if (free_s3) begin
+      front_s3 <= front_s2;
+      idx_s3 <= idx_s2;
+      ptr_s3 <= ptr_s2;
+      route_s3 <= route_s2;
+      found_s3 <= |older_live_s2;
+      found_wrapped_s3 <= |older_wrapped_s2;
+      pick_wrapped_s3 <= highest(older_wrapped_s2);
+      pick_any_s3 <= highest(older_live_s2);
+      stale_found_s3 <= |older_stale_s2;
+      stale_found_wrapped_s3 <= |stale_wrapped_s2;
+      stale_wrapped_s3 <= highest(stale_wrapped_s2);
+      stale_any_s3 <= highest(older_stale_s2);
+    end
+  end
+
+  // s3: the reference is the committed value when there is no such entry
+  // or it has been committed while the target waited here, that entry's
+  // value for the next PDU when its candidate is in, and else a chain to its
+  // request in the MAC unit
+  assign prev_s3 = found_wrapped_s3 ? pick_wrapped_s3[IDX_W-1:0] : pick_any_s3[IDX_W-1:0];
+  assign prev_stale_s3 = stale_found_wrapped_s3 ? stale_wrapped_s3[IDX_W-1:0] :
+      stale_any_s3[IDX_W-1:0];
+  assign gone_s3 = stale_found_s3 && (prev_stale_s3 == prev_s3);
+  assign abort_s3 = valid_s3 && gone_s3;
+  assign catch_s3 = cand_valid && (cand_idx == prev_s3);
+  assign source_s3 = !(found_s3 && live[prev_s3]) ? REF_READ : catch_s3 ? REF_VALUE :
+      cand_have[prev_s3] ? REF_RAM : REF_CHAIN;
 
   cvy_ram_tp #(
       .DEPTH(DEPTH),
       .WIDTH(FRESH_W)
   ) u_cand_ram (
       .clk(clk),
-      .rd_en(step == STEP_DECIDE),
-      .rd_addr(pick[IDX_W-1:0]),
+      .rd_en(move_s3),
+      .rd_addr(prev_s3),
       .rd_data(cand_rdata),
       .wr_en(cand_valid),
-      .wr_addr(cand_entry[IDX_W-1:0]),
-      .wr_data(cand_fresh)
+      .wr_addr(cand_idx),
+      .wr_data(cand_next)
   );
 
+  // s4: the RAM word arrives in the first cycle here; a candidate for the
+  // chained entry turns the chain into a value
+  assign catch_s4 = (source_s4 == REF_CHAIN) && cand_valid && (cand_idx == prev_s4);
+
   always @(posedge clk) begin
-    if (step == STEP_CAND) begin
-      req_ref <= cand_rdata;
-    end else if ((step == STEP_WAIT) && read_done) begin
-      req_ref <= read_fresh;
+    if (free_s4) begin
+      front_s4  <= front_s3;
+      idx_s4    <= idx_s3;
+      ptr_s4    <= ptr_s3;
+      route_s4  <= route_s3;
+      source_s4 <= source_s3;
+      prev_s4   <= prev_s3;
+      ref_s4    <= cand_next;
+    end else if (source_s4 == REF_RAM) begin
+      source_s4 <= REF_VALUE;
+      ref_s4    <= cand_rdata;
+    end else if (catch_s4) begin
+      source_s4 <= REF_VALUE;
+      ref_s4    <= cand_next;
     end
   end
 
-  assign read_req = (step == STEP_READ);
-  assign read_index = target_route;
+  // s5: offer, after the committed value where it is needed
+  assign catch_s5 = (source_s5 == REF_CHAIN) && cand_valid && (cand_idx == prev_s5);
 
-  // A new request takes the profile as it is when the request leaves. A
-  // re-prediction repeats the fields of the first request.
+  // One read at a time. A target given back while its read is out leaves
+  // the read to finish unused.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_open <= 1'b0;
+    end else if (read_grant) begin
+      read_open <= 1'b1;
+    end else if (read_done) begin
+      read_open <= 1'b0;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      source_s5 <= REF_READ;
+      read_sent_s5 <= 1'b0;
+    end else if (free_s5) begin
+      source_s5 <= ((source_s4 == REF_RAM) || catch_s4) ? REF_VALUE : source_s4;
+      read_sent_s5 <= 1'b0;
+    end else if ((source_s5 == REF_READ) && read_sent_s5 && read_done) begin
+      source_s5 <= REF_VALUE;
+    end else if (read_grant) begin
+      read_sent_s5 <= 1'b1;
+    end else if (catch_s5) begin
+      source_s5 <= REF_VALUE;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (free_s5) begin
+      front_s5 <= front_s4;
+      idx_s5   <= idx_s4;
+      ptr_s5   <= ptr_s4;
+      route_s5 <= route_s4;
+      prev_s5  <= prev_s4;
+      req_ref  <= (source_s4 == REF_RAM) ? cand_rdata : catch_s4 ? cand_next : ref_s4;
+    end else if ((source_s5 == REF_READ) && read_sent_s5 && read_done) begin
+      req_ref <= read_fresh;
+    end else if (catch_s5) begin
+      req_ref <= cand_next;
+    end
+  end
+
+  assign read_req = valid_s5 && (source_s5 == REF_READ) && !read_sent_s5 && !read_open;
+  assign read_index = route_s5;
+
+  // A front writes its fields when it is picked, with the profile as it is
+  // then. A re-prediction repeats them.
   assign front_fields = {
     handle_f1,
     len_f1,
@@ -517,17 +764,29 @@ module cvy_sta_pred (
       .WIDTH(FIELDS_W)
   ) u_sent_ram (
       .clk(clk),
-      .rd_en(1'b1),
-      .rd_addr(target_idx),
+      .rd_en(move_s3),
+      .rd_addr(idx_s3),
       .rd_data(sent_rdata),
-      .wr_en(take_front),
-      .wr_addr(walk_idx),
+      .wr_en(pick_front_s0),
+      .wr_addr(scan_idx),
       .wr_data(front_fields)
   );
 
-  assign req_valid = (step == STEP_SEND);
-  assign req_entry = {{(ROQ_IDX_W - IDX_W) {1'b0}}, target_idx};
-  assign req_fields = retry ? sent_rdata : front_fields;
+  always @(posedge clk) begin
+    if (free_s5) begin
+      req_fields <= sent_rdata;
+    end
+  end
+
+  assign req_valid = valid_s5 && !flush && (source_s5 != REF_READ);
+  assign req_replay = !front_s5;
+  assign req_entry = {{(ROQ_IDX_W - IDX_W) {1'b0}}, idx_s5};
+  assign req_chain = (source_s5 == REF_CHAIN);
+  assign req_prev = {{(ROQ_IDX_W - IDX_W) {1'b0}}, prev_s5};
+
+  // entry numbers come in at the widest queue's width
+  assign unused_entry_bits = ^{cand_entry, result_entry, replay_entry, retire_entry,
+      pick_wrapped_s3, pick_any_s3, stale_wrapped_s3, stale_any_s3, stale_pick};
 
   // A replay makes the younger PDUs of its route stale, whichever older
   // candidate they were predicted from. A drop marks none of them, because
@@ -557,58 +816,70 @@ module cvy_sta_pred (
     end
   end
 
-  // entry flags, where a later assignment wins
+  // per-entry strobes of claims and give-backs
+  always @(*) begin
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+      key_hit[entry] = key_valid && (wr_ptr[IDX_W-1:0] == entry[IDX_W-1:0]);
+      cand_hit[entry] = cand_valid && (cand_idx == entry[IDX_W-1:0]);
+      claim_hit[entry] = pick_s0 && (pick_idx_s0 == entry[IDX_W-1:0]);
+      undo_hit[entry] = (cancel[1] && (idx_s1 == entry[IDX_W-1:0])) ||
+          (cancel[2] && (idx_s2 == entry[IDX_W-1:0])) ||
+          (cancel[3] && (idx_s3 == entry[IDX_W-1:0])) ||
+          (cancel[4] && (idx_s4 == entry[IDX_W-1:0])) ||
+          (cancel[5] && (idx_s5 == entry[IDX_W-1:0]));
+      undo_front[entry] = (cancel[1] && front_s1 && (idx_s1 == entry[IDX_W-1:0])) ||
+          (cancel[2] && front_s2 && (idx_s2 == entry[IDX_W-1:0])) ||
+          (cancel[3] && front_s3 && (idx_s3 == entry[IDX_W-1:0])) ||
+          (cancel[4] && front_s4 && (idx_s4 == entry[IDX_W-1:0])) ||
+          (cancel[5] && front_s5 && (idx_s5 == entry[IDX_W-1:0]));
+    end
+  end
+
+  // Entry flags, where a later assignment wins. A claimed target is live
+  // and waits from its pick, so younger targets see it at once. One given
+  // back returns to what it was: a front to nothing, a re-prediction to
+  // stale.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live <= {DEPTH{1'b0}};
       wait_flag <= {DEPTH{1'b0}};
       stale <= {DEPTH{1'b0}};
     end else begin
-      stale <= stale | mark;
-      if (key_valid) begin
-        live[wr_ptr[IDX_W-1:0]] <= 1'b0;
-        wait_flag[wr_ptr[IDX_W-1:0]] <= 1'b0;
-        stale[wr_ptr[IDX_W-1:0]] <= 1'b0;
-      end
-      if (retire_valid) begin
-        live[retired_idx]  <= 1'b0;
-        stale[retired_idx] <= 1'b0;
-      end
-      if (result_valid) begin
-        wait_flag[result_entry[IDX_W-1:0]] <= 1'b0;
-      end
-      if (replay_valid) begin
-        wait_flag[replay_idx] <= 1'b1;
-        stale[replay_idx] <= 1'b0;
-      end
-      if (take) begin
-        live[target_idx] <= 1'b1;
-        wait_flag[target_idx] <= 1'b1;
-        stale[target_idx] <= 1'b0;
+      for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+        if (key_hit[entry] || (retire_valid && (retired_idx == entry[IDX_W-1:0]))) begin
+          live[entry] <= 1'b0;
+          wait_flag[entry] <= wait_flag[entry] && !key_hit[entry];
+          stale[entry] <= 1'b0;
+        end else if (claim_hit[entry]) begin
+          live[entry] <= 1'b1;
+          wait_flag[entry] <= 1'b1;
+          stale[entry] <= 1'b0;
+        end else if (undo_hit[entry]) begin
+          live[entry] <= !undo_front[entry];
+          wait_flag[entry] <= 1'b0;
+          stale[entry] <= !undo_front[entry];
+        end else begin
+          stale[entry] <= stale[entry] || mark[entry];
+          if (replay_valid && (replay_idx == entry[IDX_W-1:0])) begin
+            wait_flag[entry] <= 1'b1;
+            stale[entry] <= 1'b0;
+          end else if (result_valid && (result_entry[IDX_W-1:0] == entry[IDX_W-1:0])) begin
+            wait_flag[entry] <= 1'b0;
+          end
+        end
       end
     end
   end
 
-  // The candidate flags are decoded per entry, with each entry's own stale
-  // and mark bits. The candidate and take inputs arrive late from the ports,
-  // so they select last instead of addressing a read of the flags.
-  always @(*) begin
-    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
-      key_hit[entry] = key_valid && (wr_ptr[IDX_W-1:0] == entry[IDX_W-1:0]);
-      cand_hit[entry] = cand_valid && (cand_idx == entry[IDX_W-1:0]);
-      cand_drop[entry] = (replay_valid && (replay_idx == entry[IDX_W-1:0])) ||
-          (take && (target_idx == entry[IDX_W-1:0]));
-    end
-  end
-
-  // the late candidate of a stale entry is not used
+  // The candidate flags are decoded per entry. The candidate input arrives
+  // late from the port, so it selects last instead of addressing a read of
+  // the flags. The late candidate of a stale entry is not used.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cand_have <= {DEPTH{1'b0}};
-      cand_ok   <= {DEPTH{1'b0}};
     end else begin
       for (entry = 0; entry < DEPTH; entry = entry + 1) begin
-        if (cand_drop[entry]) begin
+        if (claim_hit[entry] || (replay_valid && (replay_idx == entry[IDX_W-1:0]))) begin
           cand_have[entry] <= 1'b0;
         end else if (cand_hit[entry]) begin
           cand_have[entry] <= !stale[entry] && !mark[entry];
@@ -617,16 +888,7 @@ module cvy_sta_pred (
         end else begin
           cand_have[entry] <= cand_have[entry] && !mark[entry];
         end
-        if (cand_hit[entry]) begin
-          cand_ok[entry] <= cand_use;
-        end
       end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (take_front) begin
-      route[walk_idx] <= route_f1;
     end
   end
 

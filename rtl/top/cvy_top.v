@@ -350,6 +350,8 @@ module cvy_top (
   wire [KEY_IDX_W-1:0] sta_mac_req_key_idx;
   wire [DATA_ID_W-1:0] sta_mac_req_data_id;
   wire [FRESH_W-1:0] sta_mac_req_ref;
+  wire sta_mac_req_chain;
+  wire [ROQ_IDX_W-1:0] sta_mac_req_prev;
   wire [NUM_CHAN-1:0] mac_req_room;
   wire mac_res_valid;
   wire [CHAN_W-1:0] mac_res_chan;
@@ -364,6 +366,7 @@ module cvy_top (
   wire [TAG_W-1:0] mac_cand_tag;
   wire [FRESH_W-1:0] mac_cand_fresh;
   wire mac_cand_use;
+  wire [FRESH_W-1:0] mac_cand_next;
   wire csr_key_valid;
   wire mac_key_ready;
   wire [KEY_IDX_W-1:0] csr_key_index;
@@ -699,6 +702,8 @@ module cvy_top (
       .sta_mac_req_key_idx(sta_mac_req_key_idx),
       .sta_mac_req_data_id(sta_mac_req_data_id),
       .sta_mac_req_ref(sta_mac_req_ref),
+      .sta_mac_req_chain(sta_mac_req_chain),
+      .sta_mac_req_prev(sta_mac_req_prev),
       .mac_req_room(mac_req_room),
       .mac_res_valid(mac_res_valid),
       .mac_res_chan(mac_res_chan),
@@ -712,7 +717,8 @@ module cvy_top (
       .mac_cand_chan(mac_cand_chan),
       .mac_cand_tag(mac_cand_tag),
       .mac_cand_fresh(mac_cand_fresh),
-      .mac_cand_use(mac_cand_use)
+      .mac_cand_use(mac_cand_use),
+      .mac_cand_next(mac_cand_next)
   );
 
   cvy_mac u_mac (
@@ -731,6 +737,8 @@ module cvy_top (
       .sta_mac_req_key_idx(sta_mac_req_key_idx),
       .sta_mac_req_data_id(sta_mac_req_data_id),
       .sta_mac_req_ref(sta_mac_req_ref),
+      .sta_mac_req_chain(sta_mac_req_chain),
+      .sta_mac_req_prev(sta_mac_req_prev),
       .mac_req_room(mac_req_room),
       .mac_res_valid(mac_res_valid),
       .mac_res_chan(mac_res_chan),
@@ -745,6 +753,7 @@ module cvy_top (
       .mac_cand_tag(mac_cand_tag),
       .mac_cand_fresh(mac_cand_fresh),
       .mac_cand_use(mac_cand_use),
+      .mac_cand_next(mac_cand_next),
       .mac_rd_req_valid(mac_rd_req_valid),
       .mac_rd_req_ready(mac_rd_req_ready),
       .mac_rd_req_cell(mac_rd_req_cell),

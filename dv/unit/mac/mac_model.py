@@ -47,6 +47,8 @@ class Pdu:
     handle: int = 0
     replay: bool = False
     notes: list = field(default_factory=list)
+    tag: int | None = None
+    after: object = None
 
     @property
     def payload_len(self):

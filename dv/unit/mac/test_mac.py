@@ -26,6 +26,7 @@ TAG_LIMIT = 512
 CALENDAR = 20
 # from the response of a PDU's last cell to its candidate
 CAND_DELAY = 8
+ROQ_IDX_W = 6
 # from the cycle of csr_key_valid to the cycle of mac_key_done
 KEY_LOAD_BOUND = 29
 
@@ -100,6 +101,12 @@ class MacBench:
         self.key_valid_cycle = None
         self.key_loads = []
         self.outcomes = []
+        # value for the next PDU of a route, by request, and chain figures
+        self.next_values = {}
+        self.no_cell = set()
+        self.cand_seen = {}
+        self.chain_counts = {"chained": 0, "unchained": 0, "late": 0, "same cycle": 0,
+                             "after no cell": 0}
 
     async def start(self):
         dut = self.dut
@@ -126,6 +133,8 @@ class MacBench:
         dut.sta_mac_req_key_idx.value = 0
         dut.sta_mac_req_data_id.value = 0
         dut.sta_mac_req_ref.value = 0
+        dut.sta_mac_req_chain.value = 0
+        dut.sta_mac_req_prev.value = 0
         dut.mac_rd_req_ready.value = 0
         dut.buf_mac_rsp_valid.value = 0
         dut.buf_mac_rsp_tag.value = 0
@@ -213,9 +222,30 @@ class MacBench:
 
     def drive_request(self, pdu, chain):
         dut = self.dut
-        tag = self.next_tag
-        self.next_tag = (self.next_tag + 1) % TAG_LIMIT
+        if pdu.tag is None:
+            tag = self.next_tag
+            self.next_tag = (self.next_tag + 1) % TAG_LIMIT
+        else:
+            tag = pdu.tag
         assert tag not in self.in_flight, "tag reused while in flight"
+        # As the order and state unit does: chained to the older request
+        # unless its candidate came out before this cycle, whose value for
+        # the next PDU is then the reference.
+        linked = False
+        if pdu.after is not None:
+            older = id(pdu.after)
+            seen = self.cand_seen.get(older)
+            linked = seen is None or (seen == self.cycle and self.rng.random() < 0.5)
+            pdu.ref = self.next_values[older]
+            self.chain_counts["chained" if linked else "unchained"] += 1
+            if linked:
+                pdu.notes.append("chained")
+                # the source's candidate is out in this very cycle, the
+                # latest a chain may still name it
+                self.chain_counts["same cycle"] += seen == self.cycle
+                self.chain_counts["after no cell"] += older in self.no_cell
+        dut.sta_mac_req_chain.value = int(linked)
+        dut.sta_mac_req_prev.value = pdu.after.tag % (1 << ROQ_IDX_W) if linked else 0
         dut.sta_mac_req_valid.value = 1
         dut.sta_mac_req_chan.value = pdu.chan
         dut.sta_mac_req_tag.value = tag
@@ -228,9 +258,13 @@ class MacBench:
         dut.sta_mac_req_window.value = pdu.window
         dut.sta_mac_req_key_idx.value = pdu.key_idx
         dut.sta_mac_req_data_id.value = pdu.data_id
-        dut.sta_mac_req_ref.value = pdu.ref
+        dut.sta_mac_req_ref.value = self.rng.getrandbits(64) if linked else pdu.ref
         # taken at the coming rising edge, so the latency counts from cycle + 1
-        self.in_flight[tag] = (pdu, chain, self.cycle + 1, expect(pdu, self.keys))
+        expected = expect(pdu, self.keys)
+        self.next_values[id(pdu)] = expected.fresh if expected.use else expected.ref
+        if expected.fresh is None:
+            self.no_cell.add(id(pdu))
+        self.in_flight[tag] = (pdu, chain, self.cycle + 1, expected)
 
     def describe(self, tag, pdu):
         return (
@@ -248,6 +282,10 @@ class MacBench:
         pdu, chain, _, expected = self.in_flight[tag]
         where = self.describe(tag, pdu)
         assert self.signal("mac_cand_chan") == pdu.chan, f"{where}: candidate channel {self.signal('mac_cand_chan')}"
+        following = self.signal("mac_cand_next")
+        assert following == self.next_values[id(pdu)], (
+            f"{where}: value for the next PDU {following:#x}, expected {self.next_values[id(pdu)]:#x}")
+        self.cand_seen[id(pdu)] = self.cycle
         use = self.signal("mac_cand_use")
         if expected.fresh is None:
             assert use == 0, f"{where}: candidate of a PDU that is too short or has no key marked for use"
@@ -259,7 +297,11 @@ class MacBench:
             if len(pdu.data) > CELL_BYTES:
                 cells.append(self.buffer.cells[pdu.handle][1])
             delay = self.cycle - max(self.rsp_cycle[cell] for cell in cells)
-            assert delay == CAND_DELAY, f"{where}: candidate {delay} cycles after the last cell, not {CAND_DELAY}"
+            # a chained PDU whose cells beat its reference waits for it
+            if "chained" in pdu.notes and delay > CAND_DELAY:
+                self.chain_counts["late"] += 1
+            else:
+                assert delay == CAND_DELAY, f"{where}: candidate {delay} cycles after the last cell, not {CAND_DELAY}"
         self.candidates[tag] = self.cycle
         self.cand_uses[use] += 1
 
@@ -451,6 +493,78 @@ async def test_random_pdus(dut):
     )
     assert all(bench.cand_uses), "candidates of one use flag only"
     assert sum(bench.cand_uses) == bench.checked
+
+
+def route_pdus(rng, chan, keys, count):
+    """PDUs of one route in sending order, under one profile: mostly the
+    next values, with damaged MACs, jumps past the window, short PDUs and an
+    unloaded key among them."""
+    mac_len = rng.randint(3, 16)
+    fresh_len = rng.randint(0, 4)
+    fresh_bits = rng.choice([0, 8 * fresh_len, rng.randint(0, 8 * fresh_len)])
+    window = rng.choice([3, 40, (1 << 32) - 1])
+    length = rng.choice([None, 20, 40, 64])
+    key_idx = rng.choice(sorted(keys))
+    data_id = rng.getrandbits(16)
+    value = rng.getrandbits(64)
+    pdus = []
+    first = value
+    for _ in range(count):
+        kind = rng.random()
+        if kind < 0.06:
+            data = bytes(rng.getrandbits(8) for _ in range(rng.randrange(mac_len + fresh_len)))
+            pdus.append(Pdu(chan, data, mac_len, fresh_len, fresh_bits, window, key_idx, data_id, 0,
+                            notes=["short"]))
+            continue
+        step = rng.choice([1, 1, 1, 2]) if kind > 0.15 else window + rng.randint(1, 5)
+        value = (value + step) & MASK_64
+        if length is None:
+            payload_len = rng.randint(0, 64 - mac_len - fresh_len)
+        else:
+            payload_len = length - mac_len - fresh_len
+        payload = bytes(rng.getrandbits(8) for _ in range(max(0, payload_len)))
+        signer = keys[key_idx] if kind > 0.1 else bytes(16)
+        data = secure(signer, data_id, payload, value, fresh_len, fresh_bits, mac_len)
+        pdu = Pdu(chan, data, mac_len, fresh_len, fresh_bits, window, key_idx, data_id, 0,
+                  notes=[f"step {step}"])
+        if 0.1 < kind < 0.13:
+            pdu.key_idx = 63
+            pdu.notes.append("key not loaded")
+        pdus.append(pdu)
+    pdus[0].ref = first
+    return pdus
+
+
+@cocotb.test()
+async def test_chained_requests(dut):
+    """Routes whose requests are chained to the one before: each reference is
+    the older request's value for the next PDU, taken at allocation when its
+    candidate is already formed and otherwise when it comes."""
+    rng = random.Random(f"{seed()}-chain")
+    bench = MacBench(dut, rng, latency=(2, 20), in_order=False)
+    await bench.start()
+    keys = await load_keys(bench, rng, [7, 8])
+    entries = [0] * NUM_CHAN
+    for _ in range(8):
+        for chan in range(NUM_CHAN):
+            previous = None
+            for position, pdu in enumerate(route_pdus(rng, chan, keys, rng.randint(3, 16))):
+                pdu.tag = (chan << ROQ_IDX_W) | entries[chan]
+                entries[chan] = (entries[chan] + 1) % (1 << ROQ_IDX_W)
+                if position:
+                    pdu.after = previous
+                bench.send(pdu)
+                previous = pdu
+        await bench.run_until_idle()
+    counts = ", ".join(f"reason {reason}: {count}" for reason, count in sorted(bench.counts.items()))
+    dut._log.info(f"{bench.checked} results checked ({counts}), requests {bench.chain_counts}")
+    for reason in (RSN_NONE, RSN_MAC, RSN_FRESHNESS, RSN_SHORT_SECURED, RSN_INVALID_KEY):
+        assert bench.counts.get(reason, 0) > 0, f"no result with reason {reason} was produced"
+    assert bench.chain_counts["chained"] > 100, "too few chained requests"
+    assert bench.chain_counts["unchained"] > 0, "no request found its older candidate formed"
+    assert bench.chain_counts["late"] > 0, "no chained PDU waited for its reference"
+    assert bench.chain_counts["same cycle"] > 0, "no chain named a source whose candidate was just out"
+    assert bench.chain_counts["after no cell"] > 0, "no chain named a PDU that reads no cell"
 
 
 async def wait_all_lanes_busy(bench, feed, limit=5000):

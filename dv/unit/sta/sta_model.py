@@ -249,6 +249,8 @@ class Entry:
     sec: SecPdu = None  # sender's freshness and MAC state of a secured PDU
     mac_requests: int = 0
     mac_results: int = 0
+    arrived: int = 0  # cycle of its key message
+    first_request: int = None  # cycle its first MAC request was seen
 
     def complete(self):
         return self.pdu is not None and self.end is not None and self.hit is not None

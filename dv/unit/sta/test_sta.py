@@ -134,6 +134,11 @@ class MacUnit:
     result, so room falls only through requests. The candidate comes a few
     cycles after the request and never after the result, and results come
     after a random latency, in any order, at most one of each per cycle.
+    A chained request takes as its reference the value for the next PDU of
+    the open request it names, so its candidate comes only after that one.
+    The source must still be open and must not have sent its candidate
+    before the cycle in which the chained request was picked, because the
+    MAC unit gives up the source's lane a few cycles after that candidate.
     """
 
     def __init__(self, bench):
@@ -154,6 +159,8 @@ class MacUnit:
         self.out_of_order = 0
         self.room_waits = 0
         self.unusable = 0
+        self.chained = 0
+        self.request_cycles = {}
 
     def drive_room(self):
         room = 0
@@ -210,13 +217,58 @@ class MacUnit:
             bench.error(f"channel {chan} entry {index}: replay bit {replay} on request "
                         f"{entry.mac_requests + 1}")
         entry.mac_requests += 1
+        if entry.first_request is None:
+            entry.first_request = bench.cycle
         self.requests += 1
         self.replays += replay
         # a replay for an entry behind the oldest one of its channel is a re-prediction
         self.early_replays += replay and entry is not bench.chans[chan].pending[0]
         self.busy[chan] += 1
+        self.request_cycles.setdefault((chan, index), []).append(bench.cycle)
 
-        ref = int(dut.sta_mac_req_ref.value)
+        latency = random.randint(*self.latency)
+        record = {
+            "tag": tag,
+            "chan": chan,
+            "entry": entry,
+            "sec": sec,
+            "action": action,
+            "replay": replay,
+            "ref": None,
+            "next": None,
+            "source": None,
+            "seq": self.seq,
+            "cand_sent": False,
+            "cand_cycle": None,
+            "due": bench.cycle + latency,
+        }
+        self.seq += 1
+        cand_due = bench.cycle + min(latency, random.randint(*self.cand_delay))
+        if int(dut.sta_mac_req_chain.value):
+            prev = int(dut.sta_mac_req_prev.value)
+            source = self.open.get((chan << ROQ_IDX_W) | prev)
+            self.chained += 1
+            if source is None:
+                bench.error(f"channel {chan} entry {index}: chained to entry {prev} without an "
+                            "open request")
+                self.resolve(record, int(dut.sta_mac_req_ref.value))
+            else:
+                if source["cand_sent"] and source["cand_cycle"] < bench.cycle - 1:
+                    bench.error(f"channel {chan} entry {index}: chained to entry {prev}, whose "
+                                f"candidate went out in cycle {source['cand_cycle']}, before the "
+                                f"request of cycle {bench.cycle - 1}")
+                record["source"] = source
+        else:
+            self.resolve(record, int(dut.sta_mac_req_ref.value))
+        self.open[tag] = record
+        self.cands.append((cand_due, record))
+        self.results.append(record)
+
+    def resolve(self, record, ref):
+        bench = self.bench
+        entry = record["entry"]
+        sec = record["sec"]
+        action = record["action"]
         bits = sec.fresh_bits
         fresh = candidate(ref, received_bits(entry.sec.value, bits), bits)
         short = entry.pdu[2] < sec.fresh_len + sec.mac_len
@@ -235,26 +287,8 @@ class MacUnit:
             reason = RSN_NONE
         use = not short and not invalid and in_window
         self.unusable += not use
-        latency = random.randint(*self.latency)
-        record = {
-            "tag": tag,
-            "chan": chan,
-            "entry": entry,
-            "replay": replay,
-            "ref": ref,
-            "fresh": fresh,
-            "use": use,
-            "pass": passed,
-            "reason": reason,
-            "seq": self.seq,
-            "cand_sent": False,
-            "due": bench.cycle + latency,
-        }
-        self.seq += 1
-        self.open[tag] = record
-        cand_due = bench.cycle + min(latency, random.randint(*self.cand_delay))
-        self.cands.append((cand_due, record))
-        self.results.append(record)
+        record.update(ref=ref, fresh=fresh, use=use, next=fresh if use else ref, reason=reason)
+        record["pass"] = passed
 
     def step(self):
         bench = self.bench
@@ -267,17 +301,23 @@ class MacUnit:
             self.room_waits += 1
 
         dut.mac_cand_valid.value = 0
-        due = [item for item in self.cands if item[0] <= bench.cycle]
+        for _, record in self.cands:
+            source = record["source"]
+            if record["ref"] is None and source["cand_sent"]:
+                self.resolve(record, source["next"])
+        due = [item for item in self.cands if item[0] <= bench.cycle and item[1]["ref"] is not None]
         if due:
             item = min(due, key=lambda pair: pair[0])
             self.cands.remove(item)
             record = item[1]
             record["cand_sent"] = True
+            record["cand_cycle"] = bench.cycle
             dut.mac_cand_valid.value = 1
             dut.mac_cand_chan.value = record["chan"]
             dut.mac_cand_tag.value = record["tag"]
             dut.mac_cand_fresh.value = record["fresh"]
             dut.mac_cand_use.value = int(record["use"])
+            dut.mac_cand_next.value = record["next"]
 
         dut.mac_res_valid.value = 0
         ready = [r for r in self.results if r["due"] <= bench.cycle and r["cand_sent"]]
@@ -557,6 +597,7 @@ class StaBench:
                     entry.sec = spec.sec
                     entry.preset = (spec.hit, spec.action)
                     entry.last_input = self.cycle
+                    entry.arrived = self.cycle
                     ch.allocated += 1
                     ch.pending.append(entry)
                     ch.to_lookup.append(entry)
@@ -1044,6 +1085,7 @@ async def start(dut, seed_offset=0):
         "mac_cand_tag",
         "mac_cand_fresh",
         "mac_cand_use",
+        "mac_cand_next",
         "csr_cnt_snap",
         "csr_cnt_rd_valid",
         "csr_cnt_rd_index",
@@ -1953,6 +1995,48 @@ async def test_mac_bad_first_of_twenty(dut):
         # four lanes per channel: five rounds of requests, plus the one
         # round the failure costs
         assert span < 8 * latency, f"twenty PDUs took {span} cycles"
+    finish(bench)
+
+
+@cocotb.test()
+async def test_mac_route_line_rate(dut):
+    """Frames of 32 PDUs of one route, one PDU every 15 cycles on an Ethernet
+    channel, with a candidate 16 to 20 cycles after its request. Each PDU is
+    requested soon after it arrives instead of a candidate round trip after
+    the previous one, so the queue does not back up."""
+    bench = await start(dut, 22)
+    index = 30
+    bench.lk_stall = 0.0
+    bench.set_sec_profile(10, SecProfile(mac_len=16, fresh_len=1, fresh_bits=8, window=1000))
+    bench.mac.latency = (30, 45)
+    bench.mac.cand_delay = (16, 20)
+    chan = 0
+    frames, per_frame, spacing = 4, 32, 15
+    base = random.getrandbits(64)
+    await init_route(bench, index, base)
+    first = len(bench.outcomes)
+    chained = bench.mac.chained
+    value = base
+    for _ in range(frames):
+        for position in range(per_frame):
+            value += 1
+            bench.chans[chan].script.append(
+                secured_spec(bench, chan, index, 10, value, close=position == per_frame - 1,
+                             length=20))
+            await ClockCycles(dut.clk, spacing)
+    await settle(bench, 2)
+    outcomes = bench.outcomes[first:]
+    assert [seen for _, seen, _ in outcomes] == [RSN_NONE] * (frames * per_frame)
+    assert await stored_fresh(bench, index) == value & FRESH_MASK
+    lags = [entry.first_request - entry.arrived for entry, _, _ in outcomes]
+    arrivals = [entry.arrived for entry, _, _ in outcomes]
+    dut._log.info("request lag %d to %d cycles, arrivals %d to %d cycles apart, %d chained",
+                  min(lags), max(lags), min(b - a for a, b in zip(arrivals, arrivals[1:])),
+                  max(b - a for a, b in zip(arrivals, arrivals[1:])),
+                  bench.mac.chained - chained)
+    assert max(b - a for a, b in zip(arrivals, arrivals[1:])) <= spacing + 1, "ingress held back"
+    assert max(lags) <= 40, f"requests fell {max(lags)} cycles behind their PDUs"
+    assert bench.mac.chained > chained, "no request was chained"
     finish(bench)
 
 

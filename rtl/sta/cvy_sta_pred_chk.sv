@@ -1,0 +1,102 @@
+module cvy_sta_pred_chk (
+    clk,
+    rst_n,
+    scan_ptr,
+    walk_ptr,
+    read_grant,
+    read_done,
+    read_open,
+    read_req,
+    valid_s5,
+    source_s5,
+    idx_s5,
+    prev_s5,
+    req_valid,
+    req_chain,
+    live,
+    wait_flag,
+    stale
+);
+
+  `include "cvy_defs.vh"
+
+  parameter DEPTH = ROQ_ETH_DEPTH;
+
+  localparam IDX_W = $clog2(DEPTH);
+  localparam PTR_W = ROQ_IDX_W + 1;
+  localparam [1:0] REF_CHAIN = 2'd2;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [PTR_W-1:0] scan_ptr;
+  input wire [PTR_W-1:0] walk_ptr;
+  input wire read_grant;
+  input wire read_done;
+  input wire read_open;
+  input wire read_req;
+  input wire valid_s5;
+  input wire [1:0] source_s5;
+  input wire [IDX_W-1:0] idx_s5;
+  input wire [IDX_W-1:0] prev_s5;
+  input wire req_valid;
+  input wire req_chain;
+  input wire [DEPTH-1:0] live;
+  input wire [DEPTH-1:0] wait_flag;
+  input wire [DEPTH-1:0] stale;
+
+  wire [PTR_W-1:0] ahead = scan_ptr - walk_ptr;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // the scan never trails the walk and never laps it
+  a_scan_ahead :
+  assert property (ahead <= DEPTH)
+  else $error("scan %0d cycles ahead of the walk at %0d", $sampled(scan_ptr), $sampled(walk_ptr));
+
+  // one read of the committed freshness at a time, answered once
+  a_read_one :
+  assert property (read_grant |-> !read_open && read_req);
+
+  a_read_answer :
+  assert property (read_done |-> read_open)
+  else $error("read answered with none open");
+
+  // an offered target is live and waits, and a chain names another live entry
+  a_offer_claimed :
+  assert property (valid_s5 |-> live[idx_s5] && wait_flag[idx_s5] && !stale[idx_s5])
+  else $error("offered entry %0d is not claimed", $sampled(idx_s5));
+
+  a_chain_live :
+  assert property (req_valid && req_chain |-> source_s5 == REF_CHAIN && prev_s5 != idx_s5 &&
+                   live[prev_s5])
+  else
+    $error(
+        "entry %0d chained to entry %0d, which is not live", $sampled(idx_s5), $sampled(prev_s5)
+    );
+
+endmodule
+
+bind cvy_sta_pred cvy_sta_pred_chk #(
+    .DEPTH(DEPTH)
+) u_cvy_sta_pred_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .scan_ptr(scan_ptr),
+    .walk_ptr(walk_ptr),
+    .read_grant(read_grant),
+    .read_done(read_done),
+    .read_open(read_open),
+    .read_req(read_req),
+    .valid_s5(valid_s5),
+    .source_s5(source_s5),
+    .idx_s5(idx_s5),
+    .prev_s5(prev_s5),
+    .req_valid(req_valid),
+    .req_chain(req_chain),
+    .live(live),
+    .wait_flag(wait_flag),
+    .stale(stale)
+);
