@@ -36,8 +36,7 @@ type
     has_end: boolean;
     frame_bad: boolean;
     predicted: boolean;
-    from_queue: boolean;
-    from_slot: slot_t;
+    ref: value_t;
     cand: value_t;
     usable: boolean;
     mac_ok: boolean;
@@ -136,6 +135,7 @@ begin
         if queue[slot].sent < low then low := queue[slot].sent; end;
         if queue[slot].predicted then
           if queue[slot].cand < low then low := queue[slot].cand; end;
+          if queue[slot].ref < low then low := queue[slot].ref; end;
         end;
       end;
     end;
@@ -151,15 +151,26 @@ begin
         slot := slot_of(p);
         if queue[slot].route = route then
           queue[slot].sent := queue[slot].sent - shift;
-          if queue[slot].predicted then queue[slot].cand := queue[slot].cand - shift; end;
+          if queue[slot].predicted then
+            queue[slot].cand := queue[slot].cand - shift;
+            queue[slot].ref := queue[slot].ref - shift;
+          end;
         end;
       end;
     end;
   end;
 end;
 
--- reference service: the youngest older usable same-route candidate, else the
--- committed value; the MAC engine answers before the entry can commit
+-- value an entry passes to the next PDU of its route: its candidate when
+-- usable, else its own reference
+function next_value(e: entry_t): value_t;
+begin
+  if e.usable then return e.cand; else return e.ref; end;
+end;
+
+-- reference service: chained to the youngest older PDU of the route, whose
+-- value for the next PDU is the reference, else the committed value; the
+-- MAC engine answers before the entry can commit
 procedure predict(position: count_t);
 var slot: slot_t;
 var route: route_t;
@@ -168,20 +179,15 @@ begin
   slot := slot_of(position);
   route := queue[slot].route;
   reference := fresh[route];
-  queue[slot].from_queue := false;
-  undefine queue[slot].from_slot;
   for q: 0..DEPTH-1 do
     if q < position then
       if queue[slot_of(q)].route = route then
         if !queue[slot_of(q)].predicted then error "older PDU of the route not predicted"; end;
-        if queue[slot_of(q)].usable then
-          reference := queue[slot_of(q)].cand;
-          queue[slot].from_queue := true;
-          queue[slot].from_slot := slot_of(q);
-        end;
+        reference := next_value(queue[slot_of(q)]);
       end;
     end;
   end;
+  queue[slot].ref := reference;
   queue[slot].cand := splice(reference, low_bits(queue[slot].sent, fresh_bits(route)), fresh_bits(route));
   queue[slot].usable := queue[slot].cand - reference <= WINDOW;
   queue[slot].mac_ok := !queue[slot].forged & queue[slot].cand = queue[slot].sent;
@@ -343,7 +349,6 @@ var expected: outcome_t;
 var base: stime_t;
 var committed: value_t;
 var bits: 0..2;
-var marked: array[slot_t] of boolean;
 var slot: slot_t;
 begin
   e := queue[head];
@@ -367,11 +372,29 @@ begin
     -- an init of its route can make it replay again
     assert e.replays <= MAX_INIT "replay does not settle";
     queue[head].replays := e.replays + 1;
+    queue[head].ref := committed;
     queue[head].cand := splice(committed, low_bits(e.sent, bits), bits);
     queue[head].usable := queue[head].cand - committed <= WINDOW;
     queue[head].mac_ok := !e.forged & queue[head].cand = e.sent;
-    queue[head].from_queue := false;
-    undefine queue[head].from_slot;
+    -- the younger PDUs of the route are predicted again, oldest first, each
+    -- chained to the one before
+    for q: 1..DEPTH-1 do
+      if q < count then
+        slot := slot_of(q);
+        if queue[slot].route = e.route & queue[slot].predicted then
+          queue[slot].predicted := false;
+          undefine queue[slot].ref;
+          undefine queue[slot].cand;
+          undefine queue[slot].usable;
+          undefine queue[slot].mac_ok;
+        end;
+      end;
+    end;
+    for p: 1..DEPTH-1 do
+      if p < count then
+        if queue[slot_of(p)].has_pdu & !queue[slot_of(p)].predicted then predict(p); end;
+      end;
+    end;
   else
     expected := reference_outcome(e);
     assert outcome = expected "outcome differs from the sequential definition";
@@ -389,34 +412,11 @@ begin
       stime[e.route] := base + 1;
     end;
 
-    -- PDUs predicted through a failed MAC are predicted again at once
-    for s: slot_t do marked[s] := false; end;
-    marked[head] := true;
-    for q: 1..DEPTH-1 do
-      if q < count then
-        slot := slot_of(q);
-        if queue[slot].predicted then
-          if queue[slot].from_queue then
-            if marked[queue[slot].from_slot] & outcome = DROP_MAC then
-              marked[slot] := true;
-              queue[slot].predicted := false;
-            elsif queue[slot].from_slot = head then
-              queue[slot].from_queue := false;
-              undefine queue[slot].from_slot;
-            end;
-          end;
-        end;
-      end;
-    end;
-
+    -- a drop marks no other PDU: the commit check replays any whose result
+    -- does not stand
     undefine queue[head];
     head := (head + 1) % DEPTH;
     count := count - 1;
-    for p: 0..DEPTH-1 do
-      if p < count then
-        if queue[slot_of(p)].has_pdu & !queue[slot_of(p)].predicted then predict(p); end;
-      end;
-    end;
     normalize(e.route);
   end;
 end;

@@ -31,8 +31,7 @@ type
     frame_bad: boolean;
     gen: gen_t;
     phase: phase_t;
-    from_queue: boolean;
-    from_slot: slot_t;
+    ref: value_t;
     cand: value_t;
     usable: boolean;
     mac_ok: boolean;
@@ -119,6 +118,13 @@ begin
   base := reference - reference % span(bits) + received;
   if base <= reference then base := base + span(bits); end;
   return base;
+end;
+
+-- value an entry passes to the next PDU of its route: its candidate when
+-- usable, else its own reference
+function next_value(e: entry_t): value_t;
+begin
+  if e.usable then return e.cand; else return e.ref; end;
 end;
 
 function search(committed: value_t; received: 0..3; bits: 0..2): value_t;
@@ -214,7 +220,6 @@ ruleset arrive: 0..12; start: 0..2; start_route: route_t do
   var replay_cand: value_t;
   var committed: value_t;
   var bits: 0..2;
-  var marked: array[slot_t] of boolean;
   var ram_before: array[route_t] of state_t;
   var out: mac_rec_t;
   var mac_busy: boolean;
@@ -318,33 +323,9 @@ ruleset arrive: 0..12; start: 0..2; start_route: route_t do
       forward_s6_s4 := false;
     end;
 
-    -- retire the head; PDUs predicted through a failed MAC go back to the reference service
+    -- retire the head; a drop marks no other PDU, the commit check replays
+    -- any whose result does not stand
     if retire then
-      for s: slot_t do marked[s] := false; end;
-      marked[head_slot] := true;
-      for q: 1..DEPTH-1 do
-        if q < count then
-          slot := slot_of(q);
-          if queue[slot].phase != PREDICT then
-            if queue[slot].from_queue then
-              if marked[queue[slot].from_slot] then
-                if outcome = DROP_MAC & queue[slot].phase != ISSUED then
-                  marked[slot] := true;
-                  queue[slot].phase := PREDICT;
-                  undefine queue[slot].cand;
-                  undefine queue[slot].usable;
-                  undefine queue[slot].mac_ok;
-                  undefine queue[slot].from_slot;
-                  undefine queue[slot].from_queue;
-                elsif queue[slot].from_slot = head_slot then
-                  queue[slot].from_queue := false;
-                  undefine queue[slot].from_slot;
-                end;
-              end;
-            end;
-          end;
-        end;
-      end;
       undefine queue[head_slot];
       head := (head + 1) % DEPTH;
       count := count - 1;
@@ -355,13 +336,26 @@ ruleset arrive: 0..12; start: 0..2; start_route: route_t do
     if replay then
       if old_s3.valid & old_s3.op = OP_COMMIT then queue[old_s3.slot].phase := READY; end;
       queue[head_slot].phase := MAC_WAIT;
+      queue[head_slot].ref := committed;
       queue[head_slot].cand := replay_cand;
       queue[head_slot].usable := replay_cand - committed <= WINDOW;
-      queue[head_slot].from_queue := false;
-      undefine queue[head_slot].from_slot;
       queue[head_slot].tag := !queue[head_slot].tag;
       queue[head_slot].mac_ok := false;
       mac_busy := true;
+      -- the younger PDUs of the route go back to the reference service, and
+      -- a result still on its way for one of them is ignored by its tag
+      for q: 1..DEPTH-1 do
+        if q < count then
+          slot := slot_of(q);
+          if queue[slot].route = queue[head_slot].route & queue[slot].phase != PREDICT then
+            queue[slot].phase := PREDICT;
+            undefine queue[slot].ref;
+            undefine queue[slot].cand;
+            undefine queue[slot].usable;
+            undefine queue[slot].mac_ok;
+          end;
+        end;
+      end;
     end;
 
     -- issue in queue order, one a cycle; a pending init goes first
@@ -423,7 +417,9 @@ ruleset arrive: 0..12; start: 0..2; start_route: route_t do
       mac[0].cand := replay_cand;
     end;
 
-    -- reference service, one prediction a cycle when the MAC engine takes a request
+    -- reference service, one prediction a cycle when the MAC engine takes a
+    -- request: chained to the youngest older PDU of the route, whose value for
+    -- the next PDU is the reference, else the committed value
     if !mac_busy then
       found := false;
       for p: 0..DEPTH-1 do
@@ -433,20 +429,15 @@ ruleset arrive: 0..12; start: 0..2; start_route: route_t do
             found := true;
             route := queue[slot].route;
             reference := ram_before[route].fresh;
-            queue[slot].from_queue := false;
-            undefine queue[slot].from_slot;
             for q: 0..DEPTH-1 do
               if q < p then
                 if queue[slot_of(q)].route = route then
                   if queue[slot_of(q)].phase = PREDICT then error "older PDU of the route not predicted"; end;
-                  if queue[slot_of(q)].usable then
-                    reference := queue[slot_of(q)].cand;
-                    queue[slot].from_queue := true;
-                    queue[slot].from_slot := slot_of(q);
-                  end;
+                  reference := next_value(queue[slot_of(q)]);
                 end;
               end;
             end;
+            queue[slot].ref := reference;
             queue[slot].cand := splice(reference, low_bits(queue[slot].sent, fresh_bits(route)), fresh_bits(route));
             queue[slot].usable := queue[slot].cand - reference <= WINDOW;
             queue[slot].phase := MAC_WAIT;
