@@ -160,6 +160,8 @@ def shuffle(items, count, seed, salt, work):
 
 def draw(args):
     rows = read_table()
+    for row in rows:
+        track(row)
     taken = {(row["file"], row["line"]) for row in rows}
     number = 1 + max((int(row["id"][1:]) for row in rows), default=0)
 
@@ -269,32 +271,76 @@ def judge(run, error_pattern):
     return "survived"
 
 
-def locate(row):
-    path = Path(row["file"])
+def locate(row, root=Path(".")):
+    path = root / row["file"]
     if not path.is_file():
         return None, f"{row['file']} no longer exists"
     lines = path.read_text().split("\n")
-    index = int(row["line"]) - 1
-    if index < len(lines) and lines[index].strip() == row["old"]:
-        return index, ""
-    moved = [number for number, text in enumerate(lines, 1) if text.strip() == row["old"]]
-    where = f", the old text is now on line {', '.join(map(str, moved))}" if moved else ""
-    return None, f"line {row['line']} no longer reads as old{where}"
+    found = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if not found:
+        return None, f"the old text is no longer in {row['file']}"
+
+    # The old text can occur more than once in its file. The row takes the
+    # occurrence nearest its recorded line, and the earlier one of two at the
+    # same distance, so a row that has not moved keeps its own line.
+    recorded = int(row["line"]) - 1
+    return min(found, key=lambda index: (abs(index - recorded), index)), ""
 
 
+# A row follows its old text on every run, rows marked gone included. It is
+# gone only while the text is missing from its file, and a row that comes back
+# is new until its next run.
+def track(row):
+    index, why = locate(row)
+    if index is None:
+        moved = row["status"] != "gone" or row["reason"] != why
+        row["status"], row["reason"] = "gone", why
+        return moved
+    line = str(index + 1)
+    moved = line != row["line"] or row["status"] == "gone"
+    row["line"] = line
+    if row["status"] == "gone":
+        row["status"], row["reason"] = "new", ""
+    return moved
+
+
+def check(args):
+    rows = read_table()
+    for row in rows:
+        before = (row["line"], row["status"])
+        if track(row):
+            if row["status"] == "gone":
+                print(f"{row['id']} {row['file']} gone: {row['reason']}")
+            elif before[1] == "gone":
+                print(f"{row['id']} {row['file']}:{row['line']} back, status new")
+            else:
+                print(f"{row['id']} {row['file']}: line {before[0]} now {row['line']}")
+    write_table(rows)
+    return 0
+
+
+# The line is looked up again in the copy, because the product files can
+# change between the check of the table and the copy.
 def apply(folder, row):
+    index, why = locate(row, folder)
+    if index is None:
+        return why
     path = folder / row["file"]
     lines = path.read_text().split("\n")
-    index = int(row["line"]) - 1
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     path.write_text("\n".join(lines))
+    row["line"] = str(index + 1)
+    return ""
 
 
 def run_row(row, args, timeout):
     folder = Path(args.work) / row["id"]
     copy_tree(folder)
-    apply(folder, row)
+    why = apply(folder, row)
+    if why:
+        row["reason"] = why
+        return "gone", 0.0
     start = time.monotonic()
     outcome = run_test(folder, row["test"], args, timeout)
     return outcome, time.monotonic() - start
@@ -302,22 +348,21 @@ def run_row(row, args, timeout):
 
 def run(args):
     rows = read_table()
-    chosen = [row for row in rows if row["unit"] in args.units]
+    chosen = [row for row in rows
+              if (not args.units or row["unit"] in args.units) and (not args.ids or row["id"] in args.ids)]
     if not chosen:
-        sys.exit(f"no rows for units {' '.join(args.units)} in {TABLE}")
+        sys.exit(f"no rows for units {' '.join(args.units or [])} and ids {' '.join(args.ids or [])} in {TABLE}")
     waived = [row for row in rows if row["status"] == "equivalent"]
     if len(waived) > MAX_WAIVED or any(not row["reason"] for row in waived):
         sys.exit(f"at most {MAX_WAIVED} rows may be waived as equivalent, each with its reason")
 
-    # a row whose line has changed is marked gone and never run again
     outcomes = {}
     runnable = []
     provable = []
     for row in chosen:
-        index, why = (None, row["reason"]) if row["status"] == "gone" else locate(row)
-        if index is None:
+        track(row)
+        if row["status"] == "gone":
             outcomes[row["id"]] = "gone"
-            row["reason"] = why
         elif row["status"] == "equivalent":
             outcomes[row["id"]] = "equivalent"
         elif row["status"] in ("proved", "not-proved"):
@@ -395,13 +440,15 @@ def run(args):
 # exit status of 0 is a proof; a time-out or an undecided partition is not.
 def prove_row(row, args):
     template = TABLE.parent / f"{row['id']}.eqy"
-    index, why = locate(row)
-    if index is None or not template.is_file():
-        print(f"{row['id']}: no proof, {why or f'{template} is missing'}")
+    if not template.is_file():
+        print(f"{row['id']}: no proof, {template} is missing")
         return False, 0.0
     folder = Path(args.work) / f"{row['id']}-eqy"
     copy_tree(folder / "tree")
-    apply(folder / "tree", row)
+    why = apply(folder / "tree", row)
+    if why:
+        print(f"{row['id']}: no proof, {why}")
+        return False, 0.0
     config = folder / f"{row['id']}.eqy"
     config.write_text(template.read_text().format(gold=Path(".").resolve(), gate=(folder / "tree").resolve()))
     start = time.monotonic()
@@ -449,7 +496,8 @@ def main():
     drawing.set_defaults(handler=draw)
 
     running = commands.add_parser("run")
-    running.add_argument("--units", type=str.split, required=True)
+    running.add_argument("--units", type=str.split, default=[], help="rows of these units")
+    running.add_argument("--ids", type=str.split, default=[], help="rows with these ids, within --units if given")
     running.add_argument("--seed", type=int, default=1)
     running.add_argument("--timeout", type=int, default=1800)
     running.add_argument("--jobs", type=int, default=2)
@@ -457,6 +505,9 @@ def main():
     running.add_argument("--work", default="build/mutants", help="folder for the copies of the tree")
     running.add_argument("--proof-timeout", type=int, default=1800)
     running.set_defaults(handler=run)
+
+    checking = commands.add_parser("check", help="move every row to the current line of its old text")
+    checking.set_defaults(handler=check)
 
     proving = commands.add_parser("prove")
     proving.add_argument("ids", nargs="*", help="rows to prove, by default every row marked proved")
