@@ -144,6 +144,16 @@ finish fail with it.
 ``make test`` closes with one line that sums every run, in the form
 ``12 passed, 0 failed``, and fails if any test failed.
 
+A test listed in ``dv/known_failures.txt`` fails for a known reason. Each
+line gives the run folder, the test, the check in double quotes and the
+reason. The check is a regular expression. The test still counts as failed
+in the closing line, but it does not fail the target while every failure it
+shows matches the check, that is the failure message in ``results.xml`` and
+every simulator error line charged to it. Any other failure fails the
+target. A test that gathers several checks into one message therefore
+raises the listed check on its own, with a message that starts with its
+name, and only after every other check has passed.
+
 Mutation runs
 -------------
 
@@ -186,10 +196,17 @@ a signal named like a control (``_valid``, ``_ready``, ``_en``, ``_we``,
 ``_req``, ``_ack``, ``_busy`` and a few more, with an optional stage
 suffix). The operator of each row is drawn the same way.
 
-``make mutants`` takes the rows of the units in ``MUTANT_UNITS``. A row
-whose line no longer reads as ``old``, or whose file is gone, is marked
-``gone`` with the reason (and the line the old text has moved to, if any)
-and is not run again until it is redrawn.
+``make mutants`` takes the rows of the units in ``MUTANT_UNITS``, and
+``scripts/mutants.py run --ids "M002 M015"`` takes single rows. Each run
+first looks up every row it takes by its old text, rows marked ``gone``
+included, and moves the ``line`` column to where the text now stands. Where
+the text occurs more than once in its file, the row takes the occurrence
+nearest its recorded line, and the earlier of two at the same distance. A
+row whose text is in no line of its file, or whose file is gone, is marked
+``gone`` with the reason and is not run. A ``gone`` row whose text appears
+again becomes ``new`` and takes its status from its next run.
+``scripts/mutants.py check`` does the same lookup for every row of the
+table without running any.
 Every other row is run on the simulator. The Makefile, ``tools``,
 ``scripts``, ``rtl`` and ``dv`` are copied to ``build/mutants/<id>/``, the
 row is applied to the copy, and the named test runs there. The product tree
@@ -260,37 +277,40 @@ other work:
      - proofs
      - time
    * - ingress
-     - 3 killed
-     - M034, 18 s
-     - 83 s
+     - 6 killed
+     - M002 (55 s), M034 (15 s)
+     - 198 s
    * - buffer
-     - 3 killed
-     - M037, 9 s
-     - 41 s
+     - 5 killed
+     - M007 (14 s), M037 (5 s)
+     - 39 s
    * - lookup
      - 3 killed, M011 waived
      -
-     - 44 s
+     - 18 s
    * - order and state
      - 3 killed
-     - M039, 161 s
-     - 206 s
+     - M016 (17 s), M039 (53 s)
+     - 338 s
    * - MAC
-     - 3 killed
+     - 4 killed
      -
-     - 38 s
+     - 34 s
    * - egress
-     - 3 killed
-     - M045, 458 s
-     - 522 s
+     - 4 killed
+     - M045 (299 s)
+     - 338 s
    * - registers
      - 3 killed
      -
-     - 18 s
+     - 14 s
+   * - release
+     - 6 killed, M043 waived
+     -
+     - 725 s
 
-Run together, the buffer, lookup, order and state, MAC, egress and
-register units took 580 s, 449 s of it in the proofs. The release unit is
-left out while M043 survives.
+Run one unit after the other, the eight units took 1,704 s, 458 s of it in
+the proofs.
 
 Protocol models
 ---------------
@@ -771,7 +791,10 @@ the previous epoch. Time advances by 0 to 7 ns in a cycle. One time step
 may occur, which jumps to any time, and the epoch follows in the next
 cycle. Every class delay is an arbitrary constant from 500 to 20,000 ns.
 Times are compared modulo 2^18 ns as in the unit, which is exact here
-because no difference within the bound comes near 2^17 ns.
+because no difference within the bound comes near 2^17 ns. The ordering
+rule keeps the latest moved entry only until it is due, in the harness as
+in the unit's checkers, because a kept entry would look pending again
+2^17 ns after its due time.
 
 The sources are 0, 6, 19 and 31 (no such port), the classes 0 and 7, and
 the destinations any non-empty set of egresses 0, 6 and 19. The other
