@@ -77,7 +77,7 @@ Make targets
      - the mutation table rows of the units in ``MUTANT_UNITS``
      - ``build/mutants/<id>/``
    * - ``make mutant-proofs``
-     - the equivalence proofs of the rows waived as ``equivalent``
+     - the equivalence proofs of the rows marked ``proved``
      - ``build/mutants/<id>-eqy/``
    * - ``make model``
      - the protocol models (not part of ``ci``)
