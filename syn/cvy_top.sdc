@@ -16,5 +16,7 @@ set_output_delay -clock clk -min 0 [all_outputs]
 # reset
 # rst_n only reaches the asynchronous pins of the reset synchronizer
 set_false_path -from [get_ports rst_n]
-# time data pins only, because the synchronized reset is unbuffered before placement
+# Synthesis times data pins only, because the synchronized reset is
+# unbuffered before placement. Layout times recovery and removal unit by
+# unit, and this file is not used there.
 set_false_path -to [all_registers -async_pins]

@@ -1,6 +1,7 @@
 module cvy_csr (
     clk,
     rst_n,
+    rst_sync_n,
     apb_psel,
     apb_penable,
     apb_pwrite,
@@ -121,6 +122,7 @@ module cvy_csr (
 
   input wire clk;
   input wire rst_n;
+  output wire rst_sync_n;
   input wire apb_psel;
   input wire apb_penable;
   input wire apb_pwrite;
@@ -230,6 +232,10 @@ module cvy_csr (
   input wire [COUNTER_W-1:0] sta_cnt_rd_accept;
   input wire [COUNTER_W-1:0] sta_cnt_rd_drop;
 
+  // reset release
+  wire local_rst_n;
+  wire released;
+
   // setup phase, registered
   reg access_q;
   reg respond_q;
@@ -298,13 +304,22 @@ module cvy_csr (
 
   assign unused_inputs = ^{apb_pprot, egr_sent_valid};
 
+  // The one synchronizer of the block. Every other unit takes its reset from
+  // rst_sync_n, so all of them leave reset in the same cycle.
+  cvy_sync_reset u_sync_reset (
+      .clk(clk),
+      .rst_n_in(rst_n),
+      .rst_n_out(rst_sync_n),
+      .rst_n_local(local_rst_n),
+      .released(released)
+  );
+
   // apb: the setup phase is registered, the register is read and written in
   // the first access cycle and the answer is given in the second
   assign setup = apb_psel && !apb_penable;
 
-  // The transfer pipeline has no reset. At the top the unit's reset is
-  // released two cycles after rst_n, and a transfer that starts in between
-  // must still be answered.
+  // The transfer pipeline has no reset, so a transfer in reset is still
+  // answered on time and the master is not held.
   always @(posedge clk) begin
     access_q  <= setup;
     respond_q <= access_q;
@@ -336,8 +351,9 @@ module cvy_csr (
   assign key_refused = addr_q == REG_KEY_CMD && (key_busy || !init_done);
   assign refused = (write_q && (cmd_refused || key_refused || index_over)) || snap_refused;
 
-  // every decode below is exact, so an unmapped write reaches no register
-  assign wr_en = access_q && write_q && !refused;
+  // An access cycle in reset writes nothing and is answered with pslverr and
+  // zero. Every decode below is exact, so an unmapped write reaches no register.
+  assign wr_en = access_q && released && write_q && !refused;
 
   // The pop stays in the setup phase, decoded from the port, because the
   // drop log orders it against entries written in the same cycle.
@@ -347,8 +363,8 @@ module cvy_csr (
     if (access_q) begin
       // every block reads zero where it has no register, so the hit only
       // decides pslverr and stays off the data path
-      apb_prdata  <= write_q ? {APB_DATA_W{1'b0}} : rd_data;
-      apb_pslverr <= !rd_hit || refused;
+      apb_prdata  <= (write_q || !released) ? {APB_DATA_W{1'b0}} : rd_data;
+      apb_pslverr <= !released || !rd_hit || refused;
     end else begin
       apb_prdata  <= {APB_DATA_W{1'b0}};
       apb_pslverr <= 1'b0;
@@ -356,8 +372,8 @@ module cvy_csr (
   end
 
   // status and interrupt
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       init_done <= 1'b0;
     end else begin
       init_done <= buf_init_done && lkp_init_done && sta_init_done && rel_init_done && egr_init_done;
@@ -373,8 +389,8 @@ module cvy_csr (
   assign written_ones = merge(32'd0, wdata_q, strb_q);
   assign irq_clear = (wr_en && addr_q == REG_IRQ_STATUS) ? written_ones : 32'd0;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       irq_status_q <= 32'd0;
       irq_enable_q <= 32'd0;
       irq <= 1'b0;
@@ -413,7 +429,7 @@ module cvy_csr (
 
   cvy_csr_cfg u_cfg (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(local_rst_n),
       .wr_en(wr_en),
       .addr(addr_q),
       .wdata(wdata_q),
@@ -447,7 +463,7 @@ module cvy_csr (
 
   cvy_csr_cmd u_cmd (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(local_rst_n),
       .wr_en(wr_en),
       .addr(addr_q),
       .wdata(wdata_q),
@@ -485,7 +501,7 @@ module cvy_csr (
 
   cvy_csr_sec u_sec (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(local_rst_n),
       .wr_en(wr_en),
       .addr(addr_q),
       .wdata(wdata_q),
@@ -507,7 +523,7 @@ module cvy_csr (
 
   cvy_csr_cnt u_cnt (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(local_rst_n),
       .addr(addr_q),
       .rd_hit(cnt_hit),
       .rd_data(cnt_data),
@@ -529,7 +545,7 @@ module cvy_csr (
             .FRAME_LEN_W(FRAME_LEN_W)
         ) u_rx (
             .clk(clk),
-            .rst_n(rst_n),
+            .rst_n(local_rst_n),
             .beat(can_rx_beat[port]),
             .last(can_rx_last[port]),
             .error(1'b0),
@@ -545,7 +561,7 @@ module cvy_csr (
             .FRAME_LEN_W(FRAME_LEN_W)
         ) u_tx (
             .clk(clk),
-            .rst_n(rst_n),
+            .rst_n(local_rst_n),
             .beat(can_tx_beat[port]),
             .last(can_tx_last[port]),
             .error(can_tx_error[port]),
@@ -562,7 +578,7 @@ module cvy_csr (
             .FRAME_LEN_W(FRAME_LEN_W)
         ) u_rx (
             .clk(clk),
-            .rst_n(rst_n),
+            .rst_n(local_rst_n),
             .beat(eth_rx_beat[ETH]),
             .last(eth_rx_last[ETH]),
             .error(1'b0),
@@ -577,7 +593,7 @@ module cvy_csr (
             .FRAME_LEN_W(FRAME_LEN_W)
         ) u_tx (
             .clk(clk),
-            .rst_n(rst_n),
+            .rst_n(local_rst_n),
             .beat(eth_tx_beat[ETH]),
             .last(eth_tx_last[ETH]),
             .error(eth_tx_user[ETH]),
@@ -595,7 +611,7 @@ module cvy_csr (
       .FRAME_LEN_W(FRAME_LEN_W)
   ) u_snap (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(local_rst_n),
       .init_done(init_done),
       .setup(setup),
       .setup_write(apb_pwrite),
@@ -629,7 +645,7 @@ module cvy_csr (
 
   cvy_csr_log u_log (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(local_rst_n),
       .addr(addr_q),
       .rd_hit(log_hit),
       .rd_data(log_data),

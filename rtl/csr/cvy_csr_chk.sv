@@ -31,6 +31,7 @@ module cvy_csr_chk (
     csr_key_index,
     csr_key_value,
     mac_key_done,
+    released,
     access_q,
     tbl_busy,
     st_busy,
@@ -76,6 +77,7 @@ module cvy_csr_chk (
   input logic [KEY_IDX_W-1:0] csr_key_index;
   input logic [KEY_VALUE_W-1:0] csr_key_value;
   input logic mac_key_done;
+  input logic released;
   input logic access_q;
   input logic tbl_busy;
   input logic st_busy;
@@ -109,6 +111,9 @@ module cvy_csr_chk (
   assert property (!rd_hit |-> rd_data == '0);
   answer_in_access :
   assert property (!(apb_psel && apb_penable) |-> !apb_pslverr && apb_prdata == '0);
+  // an answer to an access cycle still in reset is an error with no data
+  answer_after_reset :
+  assert property (apb_pready && !$past(released) |-> apb_pslverr && apb_prdata == '0);
 
   // init_done follows every unit one cycle later
   init_combined :
@@ -164,4 +169,8 @@ module cvy_csr_chk (
 
 endmodule
 
-bind cvy_csr cvy_csr_chk u_csr_chk (.*);
+// the checker sees the unit's own reset, not the block pin
+bind cvy_csr cvy_csr_chk u_csr_chk (
+    .rst_n(local_rst_n),
+    .*
+);

@@ -179,7 +179,7 @@ module cvy_top (
   output wire apb_pslverr;
   output wire irq;
 
-  // reset release
+  // reset, synchronized in the register unit
   wire rst_sync_n;
 
   // stream buses gathered per port
@@ -457,12 +457,6 @@ module cvy_top (
   assign eth1_tx_tuser = eth_tx_tuser[1];
   assign eth2_tx_tuser = eth_tx_tuser[2];
   assign eth3_tx_tuser = eth_tx_tuser[3];
-
-  cvy_sync_reset u_sync_reset (
-      .clk(clk),
-      .rst_n_in(rst_n),
-      .rst_n_out(rst_sync_n)
-  );
 
   cvy_ing u_ing (
       .clk(clk),
@@ -853,7 +847,8 @@ module cvy_top (
 
   cvy_csr u_csr (
       .clk(clk),
-      .rst_n(rst_sync_n),
+      .rst_n(rst_n),
+      .rst_sync_n(rst_sync_n),
       .apb_psel(apb_psel),
       .apb_penable(apb_penable),
       .apb_pwrite(apb_pwrite),

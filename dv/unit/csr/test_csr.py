@@ -776,7 +776,7 @@ class LogMonitor:
         model = self.model
         while True:
             await FallingEdge(dut.clk)
-            if not int(dut.rst_n.value):
+            if not int(dut.rst_sync_n.value):
                 model.reset()
                 self.pending_read = None
                 self.setup_seen = False
@@ -989,6 +989,7 @@ async def test_log_first_cycle(dut):
 
         # release with a read of LOG_COUNT and a drop from every source in the first cycle
         dut.rst_n.value = 1
+        await RisingEdge(dut.rst_sync_n)
         dut.apb_psel.value = 1
         dut.apb_penable.value = 0
         dut.apb_pwrite.value = 0
@@ -1022,6 +1023,7 @@ async def test_log_first_cycle(dut):
     dut.rst_n.value = 0
     await ClockCycles(dut.clk, 2)
     dut.rst_n.value = 1
+    await RisingEdge(dut.rst_sync_n)
     dut.apb_psel.value = 1
     dut.apb_pwrite.value = 1
     dut.apb_paddr.value = LOG_POP
@@ -1384,16 +1386,54 @@ async def test_apb_timing(dut):
 
 
 @cocotb.test()
-async def test_setup_in_reset(dut):
-    """Transfers that start while the unit is still in reset are answered, as at the
-    top, where the unit's reset is released two cycles after rst_n. A write whose
-    setup phase is the last cycle of reset takes effect."""
+async def test_transfers_in_reset(dut):
+    """rst_n low for 20 cycles while the master keeps going: a write set up in
+    the fourth cycle of reset and a read set up after it are answered in their
+    second access cycle with pslverr and zero data, and the write is lost."""
     bench = CsrBench(dut)
     await bench.start()
-    for lead, write in ((1, True), (1, False), (2, False), (2, False)):
+    tpl_dmac_lo = port_reg(0, 0x08)
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 3)
+    cycles = 3
+    for write, addr in ((True, tpl_dmac_lo), (False, 0x0000)):
+        dut.apb_psel.value = 1
+        dut.apb_penable.value = 0
+        dut.apb_pwrite.value = int(write)
+        dut.apb_paddr.value = addr
+        dut.apb_pwdata.value = 0x12345678 if write else 0
+        dut.apb_pstrb.value = 0xF if write else 0
+        got, error = await finish_transfer(dut)
+        cycles += 3
+        what = "write of TPL_DMAC_LO" if write else "read of ID"
+        assert (got, error) == (0, 1), f"{what} in reset: prdata {got:#x}, pslverr {error}"
+    await ClockCycles(dut.clk, 20 - cycles)
+    dut.rst_n.value = 1
+    await ClockCycles(dut.clk, 2)
+    await bench.set_init(True)
+    await bench.expect(tpl_dmac_lo, 0, "TPL_DMAC_LO after a write in reset")
+    await bench.expect(0x0000, ID_VALUE, "ID after reset")
+
+
+@cocotb.test()
+async def test_setup_in_reset(dut):
+    """The unit leaves reset at the second clock edge after rst_n rises. A
+    transfer set up in the cycle in which rst_n rises, or earlier, is answered
+    on time with pslverr and zero and writes nothing. One set up in the next
+    cycle is carried out."""
+    bench = CsrBench(dut)
+    await bench.start()
+    cases = [(lead, write) for lead in (2, 1, 0, -1, -2) for write in (True, False)]
+    random.shuffle(cases)
+    for lead, write in cases:
+        # lead: cycles from the start of the setup phase to the rise of rst_n
         await RisingEdge(dut.clk)
         dut.rst_n.value = 0
         await ClockCycles(dut.clk, 3)
+        if lead < 0:
+            dut.rst_n.value = 1
+            await ClockCycles(dut.clk, -lead)
         value = random.getrandbits(32)
         dut.apb_psel.value = 1
         dut.apb_penable.value = 0
@@ -1402,14 +1442,17 @@ async def test_setup_in_reset(dut):
         dut.apb_pwdata.value = value
         dut.apb_pstrb.value = 0xF
         transfer = cocotb.start_soon(finish_transfer(dut))
-        await ClockCycles(dut.clk, lead)
+        if lead > 0:
+            await ClockCycles(dut.clk, lead)
         dut.rst_n.value = 1
         got, error = await transfer
-        assert not error
+        carried = lead < 0
+        what = f"{'write' if write else 'read'} of TUN_FLUSH, rst_n rising {lead} cycles after its setup phase began"
         if write:
-            await bench.expect(0x0024, value, "TUN_FLUSH written in the last cycle of reset")
+            assert error == int(not carried), f"{what}: pslverr {error}"
+            await bench.expect(0x0024, value if carried else 10000, what)
         else:
-            assert got == 10000, f"TUN_FLUSH read {lead} cycles before the end of reset: {got:#x}"
+            assert (got, error) == ((10000, 0) if carried else (0, 1)), f"{what}: {got:#x}, pslverr {error}"
 
 
 def sec_limits(mac_len, fresh_len, fresh_bits):
