@@ -588,9 +588,11 @@ the key held in ``KEY_VALUE`` into key ``INDEX`` and marks it loaded.
 ``STATUS.KEY_BUSY`` is high until the key is stored, and then
 ``IRQ_STATUS.KEY_DONE`` is set. A write to ``KEY_CMD`` while
 ``STATUS.KEY_BUSY`` is high, or before ``STATUS.INIT_DONE``, gets
-``pslverr`` and is ignored. A PDU whose MAC computation starts after the
-load has finished uses the new key, and one that started earlier uses the
-old key throughout. Reset marks every key as not loaded.
+``pslverr`` and is ignored. A PDU that arrives after ``KEY_DONE`` is set
+is verified with the new key, and one decided before the write to
+``KEY_CMD`` with the old key. Any other PDU can be verified with either,
+also when its MAC is computed again after an older PDU of its route was
+rejected. Reset marks every key as not loaded.
 
 Fixed-delay release
 -------------------
@@ -1292,8 +1294,12 @@ its tables, state and buffer (about 4,200 cycles) and then sets
 ``STATUS.INIT_DONE``. Until then ``CMD_BUSY`` and ``ST_BUSY`` read as one,
 because the sweeps occupy the command paths. Initialization leaves every
 table entry invalid and every route's generation, freshness and rate time
-zero. Registers other than the commands and the global counters work from
-the first cycle after reset. Receive ports accept beats from the cycle
+zero. While the block is in reset the register port still completes every
+transfer with its one wait state, but with ``pslverr`` set and ``prdata``
+zero, and a write has no effect. This holds for every transfer set up
+before or in the cycle in which ``rst_n`` is deasserted. Registers other
+than the commands and the global counters work from the first cycle after
+reset. Receive ports accept beats from the cycle
 after ``INIT_DONE`` is set.
 
 A reset can cut a frame in both directions. After initialization each
