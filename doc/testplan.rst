@@ -263,6 +263,52 @@ Each module runs as its own simulation, on the seed given by ``SEED``.
        queue's worth and the rest counted as transmit drops, ``FREE_CELLS``
        back to 4,096
      - Egress, Outcomes and drop reasons
+   * - ``test_vlan.test_vlan_set``
+     - VLAN set on an exact route (PCP 5, VID 0x123): untagged frames of
+       60, 61 and 100 bytes whose first byte after the EtherType has bit 4
+       set or clear get the tag 81 00 a1 23 with DEI 0 after the source
+       address, and C-tagged and S-tagged frames with DEI 0 and 1 keep their
+       TPID and DEI. Each frame is compared with expected bytes worked out
+       apart from the model, decoded by scapy, and compared with the model
+     - Forwarding
+   * - ``test_eth_class.test_class3_under_load``
+     - Ethernet ports 0, 2 and 3 each send a 60-byte frame every 24 cycles
+       to port 1 on class 0 routes, and every twelfth frame of port 0 takes
+       a class 3 route: at most two frames start on port 1 between the
+       cycle a class 3 frame enters its queue and its own start (the frame
+       being sent and one fetched ahead), every class 3 frame is sent, and
+       the class 0 frames that found their queue full are counted as
+       transmit drops
+     - Ethernet transmit queues
+   * - ``test_eth_class.test_order_after_stall``
+     - port 1 held while 60 frames, 15 of each class, arrive from three
+       ports: after the first two frames sent, the classes leave in
+       non-increasing order, arrival order within a class, none dropped
+     - Ethernet transmit queues
+   * - ``test_eth_class.test_stalled_queue_depth``
+     - port 1 held while 40 frames of one class arrive: 33 or 34 are sent
+       afterwards (the queue's 32, the frame being sent and at most one
+       fetched ahead), the first to arrive, and the rest are egress-full
+       drops in ``TXDROP_CNT``, ``DROP_CNT`` and the drop log
+     - Ethernet transmit queues, Drop log
+   * - ``test_secured_line_rate.test_four_ports_one_route_each``
+     - every Ethernet port receives a 155-byte tunnel frame every 143.2 ns
+       (10 Gb/s) with four secured PDUs of 24 bytes of one route (F = 32,
+       16-byte MAC, one AES block each), 100 frames per port, every tenth
+       with one wrong MAC on a value that the next PDU does not reuse:
+       outcomes as the model gives them, every good PDU accepted, no
+       capacity drop, and every PDU decided within 192 cycles of its frame's
+       last beat, because no rejection here delays its successor
+     - Freshness and MAC, Order
+   * - ``test_secured_line_rate.test_long_frames_one_route``
+     - port 0 receives six tunnel frames of 32 secured PDUs of 20 bytes of
+       one route back to back at 10 Gb/s (F = 8, window 1,000), once with
+       every PDU good and once with one PDU that repeats the committed
+       freshness value: every good PDU accepted, the repeat dropped as MAC
+       and no capacity drop. The decision latency is only reported, because
+       these frames need a MAC block every 15.5 cycles and the specification
+       gives no issue rate for a port
+     - Freshness and MAC, Order
    * - ``test_route_move.test_route_moves_under_traffic``
      - exact entries moved between their slots while their frames flow, with
        defaults that would send a missed frame elsewhere: no frame lost,
@@ -292,6 +338,16 @@ Each module runs as its own simulation, on the seed given by ``SEED``.
    * - ``test_first_access.test_reset_in_access``
      - reset in each cycle of a register write and read and of a busy table,
        state and key command: nothing of the cut transfer remains
+     - Reset and initialization, Registers
+   * - ``test_register_reset.test_register_access_in_reset``
+     - ``rst_n`` held low for 20 cycles while the APB master runs: a write to
+       ``TPL_DMAC_LO`` and a read of ``ID`` set up in the fourth reset cycle,
+       in both orders, and a write set up in the eighteenth. A transfer that
+       completes in reset must carry ``pslverr`` and leave no effect, and
+       one that is held by ``pready`` past the end of reset must then be
+       carried out with OKAY. A transfer set up or completed in the cycle in
+       which ``rst_n`` rose may be taken either way. Ready and valid outputs
+       stay low meanwhile
      - Reset and initialization, Registers
    * - ``test_backpressure.test_backpressure``
      - random and bursty ready on every transmit port under load, port speeds

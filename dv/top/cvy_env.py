@@ -799,6 +799,9 @@ class CvyEnv:
         self.forget()
         await RisingEdge(self.dut.clk)
         self.release()
+        # the register port refuses a transfer set up in the cycle in which
+        # rst_n rose, so the first access goes out one cycle later
+        await RisingEdge(self.dut.clk)
 
     def forget(self):
         """Returns the model, the scoreboard and the transmit monitors to

@@ -27,7 +27,6 @@ HIGH_EVERY = 12
 class ClassBench:
     def __init__(self, dut):
         self.env = CvyEnv(dut)
-        self.env.settle_after_reset = True
         self.rng = self.env.rng
         self.traffic = Traffic(self.rng)
         self.errors = []

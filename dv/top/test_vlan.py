@@ -68,7 +68,6 @@ async def test_vlan_set(dut):
     """VLAN set on untagged frames whose first byte after the EtherType has
     bit 4 set or clear, and on C-tagged and S-tagged frames with DEI 0 and 1."""
     env = CvyEnv(dut)
-    env.settle_after_reset = True
     rng = env.rng
     traffic = Traffic(rng)
     await env.start()
