@@ -79,8 +79,7 @@ build.
 
 The summary is printed by ``syn/timing_summary.py``. It groups the endpoints
 by the first level of their instance path, so a path counts against the
-unit that captures it. Output ports form the group ``(ports)``, and the reset
-synchronizer, which sits in the top, forms the group ``u_sync_reset``. For
+unit that captures it. Output ports form the group ``(ports)``. For
 each unit it prints the cells of the module, the timed endpoints, the failing
 endpoints, the worst slack and the total negative slack. The failing paths
 follow, with the bits of one bus taken together: start, end, number of
@@ -346,28 +345,59 @@ whose synthesis misses the clock is not laid out.
    * - clock
      - 1,667 ps
    * - port delays
-     - max 500.1 ps on every input and output, as in synthesis; min
-       150 ps on every input but ``rst_n`` (0) and -150 ps on every output
+     - max 500.1 ps on every input and output, as in synthesis. Min
+       150 ps on an input from another unit and -150 ps on an output to
+       another unit, 0 on a port at the block's pins and on ``rst_n``
    * - floorplan
      - 40 % core utilization, aspect ratio 1, 2 um core margin, the
        platform's macro halo and power grid
    * - reset
-     - ``rst_n`` of a unit comes from the reset synchronizer of the top, so
-       it is timed as data, recovery and removal included
+     - ``rst_n`` of a unit comes from the reset synchronizer in the
+       register unit and is timed as data, recovery and removal included.
+       The register unit's ``rst_sync_n`` has an output delay of 1,166.9 ps
+       max and 0 min, and its own ``rst_n`` is a false path
 
 A register that drives a port of a unit is clocked through the clock tree of
 its own unit, so its data changes no earlier than about one insertion delay
-after the ideal clock edge. Every input therefore has a minimum delay of
-150 ps, and every output must hold its value for 150 ps after the edge. The
-two minimums add up to zero, so on every path between two units the hold
-checks of the driving and the receiving unit together cover the difference
-between their clock trees, whatever the value. The value lies below the
-earliest output change of every unit at the fast corner (195 ps), so a
-driving unit needs no buffers at its outputs. The split relies on the top
-delivering the clock to every unit at the same time, and the top's own
-registers and pins that drive a unit must hold their outputs for 150 ps as
-well. ``rst_n`` keeps a minimum delay of 0, because the reset synchronizer
-of the top is not laid out with this split.
+after the ideal clock edge. An input from another unit therefore has a
+minimum delay of 150 ps, and an output to another unit must hold its value
+for 150 ps after the edge. The two minimums add up to zero, so on every path
+between two units the hold checks of the driving and the receiving unit
+together cover the difference between their clock trees, whatever the
+value. The value lies below the earliest output change of every unit at the
+fast corner (195 ps), so a driving unit needs no buffers at its outputs. The
+split relies on the top delivering the clock to every unit at the same
+time, and the top's own registers that drive a unit must hold their outputs
+for 150 ps as well.
+
+A port that the top wires to a pin of the block keeps the minimum of the
+block's constraints, 0, because the interface specification gives the SoC
+no hold requirement. The unit then pads every path from such an input by
+its own clock insertion delay. These ports are the receive ports and time
+inputs of the ingress, the time input of the release unit, the transmit
+ready and time inputs and the transmit data and header outputs of the
+egress, and the APB port, ``irq``, the time inputs and the frame-counter
+inputs of the register unit, which the top forms from pins. An output that
+is a pin of the block and also feeds the frame counters keeps -150 ps, such
+as the receive ready outputs of the ingress.
+
+The one reset synchronizer of the block sits in the register unit, and
+every other unit takes its ``rst_n`` from the register unit's
+``rst_sync_n``, so all units leave reset in the same cycle. The register
+unit's layout times the synchronizer to that output, and each other unit's
+layout times its ``rst_n`` to its registers. The output delay of
+1,166.9 ps leaves each receiving unit the input delay of 500.1 ps, so the
+two budgets add up to the clock. The last stage of the synchronizer is
+built three times, each copy sampling the same first stage: one for the
+output, one for the unit's own registers and one that the register port
+reads to refuse transfers in reset. The copies are released in the same
+cycle, because the first stage has settled when they sample it, as any
+synchronizer assumes. Each drives a load of its own, so the output is not
+slowed by the unit's reset tree. A synchronizer in each unit would keep the
+reset off the wires between units, but the first stages of two
+synchronizers can resolve the same release one cycle apart. The buffer read
+mux, which sits in the top, is in no unit's layout, so its reset is not
+timed after placement.
 
 The platform's RAM views put M4 power rails 0.048 um from the macro edge,
 next to the signal pins, and start the ``fakeram7`` blockage at the edge
@@ -406,13 +436,13 @@ the RTL with ``make equiv UNIT=<unit> EQ_NETLIST=<routed netlist>``.
      - 53.3 / 12.5
      - proved
    * - ``cvy_csr``
-     - 74,187
+     - 69,980
      - 6
-     - 48 %
+     - 47 %
      - every net, 0
-     - 200.0 / 717.7
-     - 41.4 / 12.8
-     - proved
+     - 53.3 / 257.7
+     - 39.1 / 21.2
+     - undecided
    * - ``cvy_lkp``
      - 85,557
      - 20
@@ -422,12 +452,12 @@ the RTL with ``make equiv UNIT=<unit> EQ_NETLIST=<routed netlist>``.
      - 44.2 / 20.7
      - proved
    * - ``cvy_ing``
-     - 119,415
+     - 124,992
      - 65
-     - 44 %
+     - 45 %
      - every net, 0
-     - 91.8 / 478.4
-     - 55.9 / 2.7
+     - 38.9 / 471.8
+     - 56.0 / 4.5
      - proved
    * - ``cvy_mac``
      - 125,214
@@ -438,12 +468,12 @@ the RTL with ``make equiv UNIT=<unit> EQ_NETLIST=<routed netlist>``.
      - 40.7 / 13.1
      - proved
    * - ``cvy_rel``
-     - 340,361
+     - 337,415
      - 368
      - 43 %
      - every net, 0
-     - 139.2 / 692.7
-     - 50.1 / 8.5
+     - 142.7 / 680.8
+     - 50.3 / 11.3
      - proved
    * - ``cvy_sta``
      - 552,019
@@ -454,42 +484,64 @@ the RTL with ``make equiv UNIT=<unit> EQ_NETLIST=<routed netlist>``.
      - 15.9 / 12.8
      - proved
    * - ``cvy_egr``
-     - 802,929
+     - 801,651
      - 20
      - 46 %
      - every net, 0
-     - -98.3 / 630.4
-     - 50.3 / 12.4
+     - -53.3 / 632.0
+     - 47.3 / 6.4
      - not run
 
-The buffer, register, lookup, MAC and release units were laid out with a
-minimum port delay of 0. With that setting the order and state unit missed
+The buffer, lookup and MAC units were laid out with a minimum port delay of
+0 on every port, which covers the split. With that setting the order and state unit missed
 setup at the slow corner by 37.4 ps, on paths from ``mac_req_room`` behind
 hold buffers that covered the whole clock tree of the unit. With the port
 delays above, its hold buffers fell from 158,684 to 127,457 and the paths
 from this port pass. Most of the remaining buffers cover the skew of the
-unit's own clock tree (290 ps to 580 ps at the slow corner). The MAC unit,
-the ingress and the egress were laid out on the RTL of this release, the
-order and state unit on its RTL before the re-prediction change, and the
-other units on their RTL before the last timing changes of the MAC unit,
-the ingress and the egress, which do not touch them. The ingress keeps
-2.7 ps of hold at the fast corner, below the repair margin, because routing
-moved the path after the repair.
+unit's own clock tree (290 ps to 580 ps at the slow corner). The register
+unit, the ingress, the release unit and the egress were laid out on the
+RTL of this release with the settings above. The MAC unit and the order
+and state unit were laid out on their RTL before the chained MAC requests
+(the order and state unit also before the re-prediction change), and the
+buffer and lookup units on their RTL before the last timing changes of the
+MAC unit, the ingress and the egress, which do not touch
+them. The ingress keeps 4.5 ps of hold at the fast corner, below the repair
+margin, because routing moved the path after the repair. The pads at its
+pins cost it 5,577 cells and 52.9 ps of setup at the slow corner.
+
+The first layout of the register unit with the synchronizer missed setup at
+the slow corner by 18.3 ps. Its one last stage drove the unit's own reset
+tree as well as ``rst_sync_n``, which reached the output 17.5 ps late
+behind a clock tree of 353 ps, and hold pads from the APB inputs lay on a
+path from ``apb_paddr`` into the forwarding flags of the counter bank. With
+a copy of the last stage for the output alone, and a clock tree 48 ps
+shorter at that register, the output has 53.3 ps to spare and is the
+unit's worst path at the slow corner.
+
+The routed netlist of the register unit is not proved. The equivalence
+check gives no answer (exit 2), because the last stage of the synchronizer
+clears the other registers of the same unit, and the check's rule against
+pulses on clears finds no register of the RTL that partners it alone. The
+same netlist is equal to the RTL with that rule left out, which is a weaker
+claim and is not counted. The synthesized netlist gives the same answer.
+Every other unit takes its clear from an input and is not affected.
 
 The release unit first missed hold at the fast corner by 0.1 ps, because
 hold repair worked to a margin of 0 and routing then moved the path. The
 configuration now repairs hold to a margin of 10 ps
 (``HOLD_SLACK_MARGIN``), and the release unit passes with it (see the
-table). The buffer, register, lookup and MAC units were laid out with a
-margin of 0.
+table). The buffer, lookup and MAC units were laid out with a margin of 0.
 
-The egress (656,168 cells before layout, the largest unit) is routed clean
-but misses setup at the slow corner by 98.3 ps (total -916.2 ps), on paths
-from the template configuration inputs (``cfg_tpl_ip_dst``) through a
-17-stage carry chain into ``u_prep.base_b_s1``. Its clock tree is 430 ps to
-520 ps deep at the slow corner, so hold repair put about 455 ps of buffers
-behind the input and 353 ps in front of the register, and setup had 71.9 ps
-to spare before the second hold repair after global routing, which no setup
-repair follows. Registering the configuration inputs before the adder would
-take the path off the port. The routed netlist of the egress was not checked
-for equivalence. The layout took 76 minutes and 11.4 GB.
+The egress (657,150 cells before layout, the largest unit) is routed clean
+but misses setup at the slow corner by 53.3 ps, on paths from the template
+configuration inputs (``cfg_tpl_ip_dst``) through the adder of the template
+checksum into ``u_prep.base_b_s1``. The configuration inputs carry the
+split minimum of 150 ps, and the clock tree of the unit is 430 ps to 520 ps
+deep at the slow corner, so hold repair puts buffers behind those inputs
+that setup then pays for. The run before, on the RTL before the class
+priority change, missed by 98.3 ps on the same paths. Registering the
+template fields before the adder takes the path off the port. That change
+was tried, and its unit synthesis then missed by 7.8 ps on an unrelated
+path (chunk state into the PDU FIFO read pointer), so it was taken back
+and the egress was not laid out again. The routed netlist of the egress was
+not checked for equivalence. The layout took 47 minutes.
