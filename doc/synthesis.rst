@@ -460,12 +460,12 @@ the RTL with ``make equiv UNIT=<unit> EQ_NETLIST=<routed netlist>``.
      - 56.0 / 4.5
      - proved
    * - ``cvy_mac``
-     - 125,214
+     - 132,742
      - 28
      - 43 %
      - every net, 0
-     - 319.8 / 724.5
-     - 40.7 / 13.1
+     - 310.5 / 724.0
+     - 42.4 / 13.8
      - proved
    * - ``cvy_rel``
      - 337,415
@@ -500,10 +500,10 @@ delays above, its hold buffers fell from 158,684 to 127,457 and the paths
 from this port pass. Most of the remaining buffers cover the skew of the
 unit's own clock tree (290 ps to 580 ps at the slow corner). The register
 unit, the ingress, the release unit and the egress were laid out on the
-RTL of this release with the settings above. The MAC unit and the order
-and state unit were laid out on their RTL before the chained MAC requests
-(the order and state unit also before the re-prediction change), and the
-buffer and lookup units on their RTL before the last timing changes of the
+RTL of this release with the settings above, and so was the MAC unit,
+which has no port at the block's pins. The order and state unit was laid
+out on its RTL before the chained MAC requests and the re-prediction
+change, and the buffer and lookup units on their RTL before the last timing changes of the
 MAC unit, the ingress and the egress, which do not touch
 them. The ingress keeps 4.5 ps of hold at the fast corner, below the repair
 margin, because routing moved the path after the repair. The pads at its
