@@ -35,6 +35,7 @@ type
     cand: value_t;
     usable: boolean;
     mac_ok: boolean;
+    failed: boolean;
     tag: boolean;
   end;
 
@@ -341,6 +342,7 @@ ruleset arrive: 0..12; start: 0..2; start_route: route_t do
       queue[head_slot].usable := replay_cand - committed <= WINDOW;
       queue[head_slot].tag := !queue[head_slot].tag;
       queue[head_slot].mac_ok := false;
+      queue[head_slot].failed := false;
       mac_busy := true;
       -- the younger PDUs of the route go back to the reference service, and
       -- a result still on its way for one of them is ignored by its tag
@@ -353,6 +355,7 @@ ruleset arrive: 0..12; start: 0..2; start_route: route_t do
             undefine queue[slot].cand;
             undefine queue[slot].usable;
             undefine queue[slot].mac_ok;
+            queue[slot].failed := false;
           end;
         end;
       end;
@@ -407,6 +410,27 @@ ruleset arrive: 0..12; start: 0..2; start_route: route_t do
           assert out.cand = queue[out.slot].cand "MAC result for an older candidate";
           queue[out.slot].mac_ok := !queue[out.slot].forged & out.cand = queue[out.slot].sent;
           queue[out.slot].phase := READY;
+          -- a failed MAC within the window is passed over by later predictions,
+          -- and the younger PDUs of its route without received bits are
+          -- predicted again
+          if queue[out.slot].usable & !queue[out.slot].mac_ok then
+            queue[out.slot].failed := true;
+            route := queue[out.slot].route;
+            for q: 0..DEPTH-1 do
+              if q < count & q > position_of(out.slot) then
+                slot := slot_of(q);
+                if queue[slot].route = route & fresh_bits(route) = 0 & queue[slot].phase != PREDICT then
+                  assert queue[slot].phase != ISSUED "a PDU behind a pending MAC result was issued";
+                  queue[slot].phase := PREDICT;
+                  undefine queue[slot].ref;
+                  undefine queue[slot].cand;
+                  undefine queue[slot].usable;
+                  undefine queue[slot].mac_ok;
+                  queue[slot].failed := false;
+                end;
+              end;
+            end;
+          end;
         end;
       end;
     end;
@@ -433,7 +457,9 @@ ruleset arrive: 0..12; start: 0..2; start_route: route_t do
               if q < p then
                 if queue[slot_of(q)].route = route then
                   if queue[slot_of(q)].phase = PREDICT then error "older PDU of the route not predicted"; end;
-                  reference := next_value(queue[slot_of(q)]);
+                  if !queue[slot_of(q)].failed then
+                    reference := next_value(queue[slot_of(q)]);
+                  end;
                 end;
               end;
             end;
@@ -442,6 +468,7 @@ ruleset arrive: 0..12; start: 0..2; start_route: route_t do
             queue[slot].usable := queue[slot].cand - reference <= WINDOW;
             queue[slot].phase := MAC_WAIT;
             queue[slot].mac_ok := false;
+            queue[slot].failed := false;
             if isundefined(queue[slot].tag) then queue[slot].tag := false; else queue[slot].tag := !queue[slot].tag; end;
             mac[0].valid := true;
             mac[0].slot := slot;
@@ -488,6 +515,7 @@ ruleset arrive: 0..12; start: 0..2; start_route: route_t do
       queue[slot].frame_bad := kind = 4;
       queue[slot].gen := table_gen[route];
       queue[slot].phase := PREDICT;
+      queue[slot].failed := false;
       count := count + 1;
       sent_count := sent_count + 1;
     end;

@@ -346,6 +346,7 @@ module cvy_sta (
           .cand_next(mac_cand_next),
           .result_valid(result_here),
           .result_entry(mac_res_tag[ROQ_IDX_W-1:0]),
+          .result_fail(mac_res_reason == RSN_MAC),
           .replay_valid(replay_valid && (replay_chan == CHAN_ID)),
           .replay_entry(replay_entry),
           .retire_valid(retire_valid && (retire_chan == CHAN_ID)),

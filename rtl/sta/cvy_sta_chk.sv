@@ -42,6 +42,7 @@ module cvy_sta_chk (
     mac_res_chan,
     mac_res_tag,
     mac_res_replay,
+    mac_res_reason,
     mac_cand_valid,
     mac_cand_chan,
     mac_cand_tag,
@@ -100,6 +101,7 @@ module cvy_sta_chk (
   input wire [CHAN_W-1:0] mac_res_chan;
   input wire [TAG_W-1:0] mac_res_tag;
   input wire mac_res_replay;
+  input wire [REASON_W-1:0] mac_res_reason;
   input wire mac_cand_valid;
   input wire [CHAN_W-1:0] mac_cand_chan;
   input wire [TAG_W-1:0] mac_cand_tag;
@@ -126,14 +128,17 @@ module cvy_sta_chk (
   logic [(1<<TAG_W)-1:0] mac_open;
   logic [(1<<TAG_W)-1:0] mac_open_replay;
 
-  // tags that may be requested again: those of a channel with a replay since
-  // their last request, because a drop never sends a PDU back for a new MAC
+  // tags that may be requested again: those of a channel with a replay or a
+  // failed MAC since their last request, because a drop never sends a PDU
+  // back for a new MAC
   logic [(1<<TAG_W)-1:0] again_ok;
   // candidates in by the previous cycle, and by the one before it
   logic [(1<<TAG_W)-1:0] cand_in;
   logic [(1<<TAG_W)-1:0] cand_old;
   logic replay_d1;
   logic [CHAN_W-1:0] replay_chan_d1;
+  logic fail_d1;
+  logic [CHAN_W-1:0] fail_chan_d1;
 
   function automatic int unsigned depth_of(int chan);
     return (chan == CHAN_CAN) ? ROQ_CAN_DEPTH : ROQ_ETH_DEPTH;
@@ -161,6 +166,8 @@ module cvy_sta_chk (
       cand_old <= '0;
       replay_d1 <= 1'b0;
       replay_chan_d1 <= '0;
+      fail_d1 <= 1'b0;
+      fail_chan_d1 <= '0;
     end else begin
       for (int chan = 0; chan < NUM_CHAN; chan++) begin
         if (ing_key_valid[chan]) begin
@@ -304,8 +311,13 @@ module cvy_sta_chk (
       if (replay_d1) begin
         again_ok[{replay_chan_d1, ROQ_IDX_W'(0)}+:(1<<ROQ_IDX_W)] <= '1;
       end
+      if (fail_d1) begin
+        again_ok[{fail_chan_d1, ROQ_IDX_W'(0)}+:(1<<ROQ_IDX_W)] <= '1;
+      end
       replay_d1 <= replay_valid;
       replay_chan_d1 <= replay_chan;
+      fail_d1 <= mac_res_valid && (mac_res_reason == RSN_MAC);
+      fail_chan_d1 <= mac_res_chan;
 
       if (lk_fire) begin
         a_lookup_known_channel :
@@ -500,6 +512,7 @@ bind cvy_sta cvy_sta_chk u_cvy_sta_chk (
     .mac_res_chan(mac_res_chan),
     .mac_res_tag(mac_res_tag),
     .mac_res_replay(mac_res_replay),
+    .mac_res_reason(mac_res_reason),
     .mac_cand_valid(mac_cand_valid),
     .mac_cand_chan(mac_cand_chan),
     .mac_cand_tag(mac_cand_tag),

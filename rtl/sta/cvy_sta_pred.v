@@ -22,6 +22,7 @@ module cvy_sta_pred (
     cand_next,
     result_valid,
     result_entry,
+    result_fail,
     replay_valid,
     replay_entry,
     retire_valid,
@@ -87,6 +88,7 @@ module cvy_sta_pred (
   input wire [FRESH_W-1:0] cand_next;
   input wire result_valid;
   input wire [ROQ_IDX_W-1:0] result_entry;
+  input wire result_fail;
   input wire replay_valid;
   input wire [ROQ_IDX_W-1:0] replay_entry;
   input wire retire_valid;
@@ -122,34 +124,25 @@ module cvy_sta_pred (
   reg [DEPTH-1:0] cand_have;
   reg [DEPTH-1:0] wait_flag;
   reg [DEPTH-1:0] stale;
+  reg [DEPTH-1:0] failed;
+  reg [DEPTH-1:0] no_bits;
   reg [STATE_IDX_W-1:0] route[0:DEPTH-1];
 
-  // re-prediction after a replayed PDU
+  // re-prediction after a replay or a failed MAC
   wire [IDX_W-1:0] retire_idx;
   wire [IDX_W-1:0] replay_idx;
   wire [IDX_W-1:0] retired_idx;
   wire [IDX_W-1:0] cand_idx;
-  reg replay_q;
-  reg [IDX_W-1:0] replay_idx_q;
-  reg [STATE_IDX_W-1:0] replay_route_q;
-  reg [DEPTH-1:0] mark;
+  wire [DEPTH-1:0] mark;
+  wire [IDX_W-1:0] result_idx;
+  wire fail_go;
+  wire [IDX_W-1:0] fail_idx;
+  reg [DEPTH*STATE_IDX_W-1:0] route_flat;
   reg [DEPTH-1:0] key_hit;
   reg [DEPTH-1:0] cand_hit;
   reg [DEPTH-1:0] claim_hit;
   reg [DEPTH-1:0] undo_hit;
   reg [DEPTH-1:0] undo_front;
-  wire [PTR_W-1:0] granted;
-  wire [IDX_W-1:0] head_idx;
-  wire head_ahead;
-  wire head_near;
-  wire stale_past_head;
-  wire stale_before_retire;
-  wire stale_ungranted;
-  reg [WIDE-1:0] eligible_vec;
-  reg [WIDE-1:0] stale_wrap;
-  wire [WIDE-1:0] eligible_high;
-  reg stale_found;
-  reg [ROQ_IDX_W-1:0] stale_pick;
   wire [IDX_W-1:0] stale_idx;
   wire stale_ready;
 
@@ -222,6 +215,7 @@ module cvy_sta_pred (
   reg [WIDE-1:0] older_stale_s2;
   reg [WIDE-1:0] wrap_s2;
   wire [WIDE-1:0] live_wide;
+  wire [WIDE-1:0] failed_wide;
   wire [WIDE-1:0] older_live_s2;
   wire [WIDE-1:0] older_wrapped_s2;
   wire [WIDE-1:0] stale_wrapped_s2;
@@ -289,32 +283,6 @@ module cvy_sta_pred (
         end
       end
       highest = {top, low[top]};
-    end
-  endfunction
-
-  // lowest set bit, in the same form
-  function automatic [ROQ_IDX_W-1:0] lowest;
-    input [WIDE-1:0] vec;
-    reg [NUM_GROUP-1:0] any;
-    reg [2:0] low[0:NUM_GROUP-1];
-    reg [2:0] bottom;
-    integer g;
-    integer b;
-    begin
-      bottom = 3'd0;
-      for (g = NUM_GROUP - 1; g >= 0; g = g - 1) begin
-        any[g] = |vec[g*GROUP_W+:GROUP_W];
-        low[g] = 3'd0;
-        for (b = GROUP_W - 1; b >= 0; b = b - 1) begin
-          if (vec[g*GROUP_W+b]) begin
-            low[g] = b[2:0];
-          end
-        end
-        if (any[g]) begin
-          bottom = g[2:0];
-        end
-      end
-      lowest = {bottom, low[bottom]};
     end
   endfunction
 
@@ -392,49 +360,7 @@ module cvy_sta_pred (
   assign secured_f1 = front_can_f1 && info_secured_f1 && handle_valid_f1;
   assign front_go = front_valid_f1 && secured_f1;
 
-  // Oldest entry that waits for re-prediction and is not in the commit
-  // pipeline. It is picked once its open request has its result. A younger
-  // one is not picked meanwhile, because it would only find the older one
-  // stale and be sent back, again and again, ahead of the fronts. Entries
-  // below the retire index have wrapped.
   assign retire_idx = retire_ptr[IDX_W-1:0];
-  assign granted = head_ptr - retire_ptr;
-
-  always @(posedge clk) begin
-    eligible_vec <= {WIDE{1'b0}};
-    stale_wrap   <= {WIDE{1'b0}};
-    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
-      eligible_vec[entry] <= stale[entry] &&
-          ({{(PTR_W - IDX_W) {1'b0}}, entry[IDX_W-1:0] - retire_idx} >= granted);
-      stale_wrap[entry] <= (entry < retire_idx);
-    end
-  end
-
-  assign eligible_high = eligible_vec & ~stale_wrap;
-
-  always @(posedge clk) begin
-    stale_found <= |eligible_vec;
-    stale_pick  <= (|eligible_high) ? lowest(eligible_high) : lowest(eligible_vec);
-  end
-
-  // The pick is two cycles old, so its flags are checked again. An entry
-  // granted in the cycle it turned stale is in the commit pipeline by now.
-  assign stale_idx = stale_pick[IDX_W-1:0];
-  assign stale_ready = stale_found && stale[stale_idx] && !wait_flag[stale_idx] && stale_ungranted;
-
-  // Same test as for the eligible entries, built from index compares
-  // because a subtract from the head pointer does not fit in the cycle. With
-  // the head a whole queue ahead every entry is granted. Otherwise the
-  // ungranted entries run from the head up to the retire index, around the
-  // ring.
-  assign head_idx = head_ptr[IDX_W-1:0];
-  assign head_ahead = (head_idx >= retire_idx);
-  assign head_near = head_ahead ? (head_ptr[PTR_W-1:IDX_W] == retire_ptr[PTR_W-1:IDX_W]) :
-      (head_ptr[PTR_W-1:IDX_W] == retire_ptr[PTR_W-1:IDX_W] + 1'b1);
-  assign stale_past_head = (stale_idx >= head_idx);
-  assign stale_before_retire = (stale_idx < retire_idx);
-  assign stale_ungranted = head_near && (head_ahead ? (stale_past_head || stale_before_retire) :
-      (stale_past_head && stale_before_retire));
 
   // Stage moves, each stage waits only for the one ahead of it. The offer
   // stage is free again in the cycle after a take, which keeps the take off
@@ -451,11 +377,10 @@ module cvy_sta_pred (
   assign move_s1 = valid_s1 && free_s2;
   assign free_s1 = !valid_s1 || move_s1;
 
-  // A replay of the channel marks entries that targets in flight may have
-  // searched past, so they are all given back, and none is offered in that
-  // cycle. A target whose youngest older entry is stale is given back with
-  // the targets behind it.
-  assign flush = replay_q;
+  // A replay or a failed MAC of the channel marks entries that targets in
+  // flight may have searched past, so they are all given back, and none is
+  // offered in that cycle. A target whose youngest older entry is stale is
+  // given back with the targets behind it.
   assign cancel[5] = flush && valid_s5;
   assign cancel[4] = flush && valid_s4;
   assign cancel[3] = (flush || abort_s3) && valid_s3;
@@ -598,7 +523,9 @@ module cvy_sta_pred (
       route_s1 <= pick_route_s0;
     end
     if (pick_front_s0) begin
-      route[scan_idx] <= route_f1;
+      route[scan_idx]   <= route_f1;
+      no_bits[scan_idx] <=
+          (cfg_sec_fresh_bits[prof_f1*FRESH_BITS_W+:FRESH_BITS_W] == {FRESH_BITS_W{1'b0}});
     end
   end
 
@@ -615,7 +542,7 @@ module cvy_sta_pred (
       older_stale_s2 <= {WIDE{1'b0}};
       wrap_s2 <= {WIDE{1'b0}};
       for (entry = 0; entry < DEPTH; entry = entry + 1) begin
-        older_s2[entry] <= live[entry] && (route[entry] == route_s1) &&
+        older_s2[entry] <= live[entry] && !failed[entry] && (route[entry] == route_s1) &&
             ((entry[IDX_W-1:0] - retire_idx) < rel_s1);
         older_stale_s2[entry] <= stale[entry] && (route[entry] == route_s1) &&
             ((entry[IDX_W-1:0] - retire_idx) < rel_s1);
@@ -628,7 +555,8 @@ module cvy_sta_pred (
   // found also among the stale ones alone. One that has been committed
   // since s1 drops out here, as its entry can be taken again soon after.
   assign live_wide = {{(WIDE - DEPTH) {1'b0}}, live};
-  assign older_live_s2 = older_s2 & live_wide;
+  assign failed_wide = {{(WIDE - DEPTH) {1'b0}}, failed};
+  assign older_live_s2 = older_s2 & live_wide & ~failed_wide;
   assign older_wrapped_s2 = older_live_s2 & wrap_s2;
   assign stale_wrapped_s2 = older_stale_s2 & wrap_s2;
 
@@ -786,35 +714,46 @@ module cvy_sta_pred (
 
   // entry numbers come in at the widest queue's width
   assign unused_entry_bits = ^{cand_entry, result_entry, replay_entry, retire_entry,
-      pick_wrapped_s3, pick_any_s3, stale_wrapped_s3, stale_any_s3, stale_pick};
+      pick_wrapped_s3, pick_any_s3, stale_wrapped_s3, stale_any_s3};
 
-  // A replay makes the younger PDUs of its route stale, whichever older
-  // candidate they were predicted from. A drop marks none of them, because
-  // their results often still stand and the commit check replays any that
-  // does not.
   assign replay_idx = replay_entry[IDX_W-1:0];
+  assign result_idx = result_entry[IDX_W-1:0];
   assign retired_idx = retire_entry[IDX_W-1:0];
   assign cand_idx = cand_entry[IDX_W-1:0];
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      replay_q <= 1'b0;
-    end else begin
-      replay_q <= replay_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    replay_idx_q   <= replay_idx;
-    replay_route_q <= route[replay_idx];
-  end
-
+  // re-prediction marks and the oldest stale entry
   always @(*) begin
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin
-      mark[entry] = replay_q && live[entry] && (route[entry] == replay_route_q) &&
-          (entry[IDX_W-1:0] != replay_idx_q);
+      route_flat[entry*STATE_IDX_W+:STATE_IDX_W] = route[entry];
     end
   end
+
+  cvy_sta_pred_mark #(
+      .DEPTH(DEPTH)
+  ) u_mark (
+      .clk(clk),
+      .rst_n(rst_n),
+      .replay_valid(replay_valid),
+      .replay_idx(replay_idx),
+      .replay_route(route[replay_idx]),
+      .result_valid(result_valid),
+      .result_idx(result_idx),
+      .result_route(route[result_idx]),
+      .result_fail(result_fail),
+      .retire_ptr(retire_ptr),
+      .head_ptr(head_ptr),
+      .live(live),
+      .stale(stale),
+      .wait_flag(wait_flag),
+      .no_bits(no_bits),
+      .route_flat(route_flat),
+      .flush(flush),
+      .mark(mark),
+      .fail_go(fail_go),
+      .fail_idx(fail_idx),
+      .stale_ready(stale_ready),
+      .stale_idx(stale_idx)
+  );
 
   // per-entry strobes of claims and give-backs
   always @(*) begin
@@ -844,25 +783,32 @@ module cvy_sta_pred (
       live <= {DEPTH{1'b0}};
       wait_flag <= {DEPTH{1'b0}};
       stale <= {DEPTH{1'b0}};
+      failed <= {DEPTH{1'b0}};
     end else begin
       for (entry = 0; entry < DEPTH; entry = entry + 1) begin
         if (key_hit[entry] || (retire_valid && (retired_idx == entry[IDX_W-1:0]))) begin
           live[entry] <= 1'b0;
           wait_flag[entry] <= wait_flag[entry] && !key_hit[entry];
           stale[entry] <= 1'b0;
+          failed[entry] <= 1'b0;
         end else if (claim_hit[entry]) begin
           live[entry] <= 1'b1;
           wait_flag[entry] <= 1'b1;
           stale[entry] <= 1'b0;
+          failed[entry] <= 1'b0;
         end else if (undo_hit[entry]) begin
           live[entry] <= !undo_front[entry];
           wait_flag[entry] <= 1'b0;
           stale[entry] <= !undo_front[entry];
+          failed[entry] <= 1'b0;
         end else begin
           stale[entry] <= stale[entry] || mark[entry];
+          failed[entry] <= (failed[entry] || (fail_go && (fail_idx == entry[IDX_W-1:0]))) &&
+              !mark[entry];
           if (replay_valid && (replay_idx == entry[IDX_W-1:0])) begin
             wait_flag[entry] <= 1'b1;
             stale[entry] <= 1'b0;
+            failed[entry] <= 1'b0;
           end else if (result_valid && (result_entry[IDX_W-1:0] == entry[IDX_W-1:0])) begin
             wait_flag[entry] <= 1'b0;
           end

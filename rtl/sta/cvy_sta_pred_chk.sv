@@ -15,7 +15,8 @@ module cvy_sta_pred_chk (
     req_chain,
     live,
     wait_flag,
-    stale
+    stale,
+    failed
 );
 
   `include "cvy_defs.vh"
@@ -43,6 +44,7 @@ module cvy_sta_pred_chk (
   input wire [DEPTH-1:0] live;
   input wire [DEPTH-1:0] wait_flag;
   input wire [DEPTH-1:0] stale;
+  input wire [DEPTH-1:0] failed;
 
   wire [PTR_W-1:0] ahead = scan_ptr - walk_ptr;
 
@@ -77,6 +79,11 @@ module cvy_sta_pred_chk (
         "entry %0d chained to entry %0d, which is not live", $sampled(idx_s5), $sampled(prev_s5)
     );
 
+  // a PDU passed over for its failed MAC is claimed, unmarked and has its result
+  a_failed_settled :
+  assert property ((failed & (~live | stale | wait_flag)) == '0)
+  else $error("failed entries %h not live, stale or waiting", $sampled(failed));
+
 endmodule
 
 bind cvy_sta_pred cvy_sta_pred_chk #(
@@ -98,5 +105,6 @@ bind cvy_sta_pred cvy_sta_pred_chk #(
     .req_chain(req_chain),
     .live(live),
     .wait_flag(wait_flag),
-    .stale(stale)
+    .stale(stale),
+    .failed(failed)
 );

@@ -2118,6 +2118,58 @@ async def test_mac_rejection_chain(dut):
     finish(bench)
 
 
+@cocotb.test()
+async def test_mac_failed_run(dut):
+    """A run of failed and too-short PDUs of a route without received bits,
+    then good ones, all in one frame that stays open until every result is
+    in. The followers of each failed MAC are predicted again while the frame
+    arrives, so none of them is requested again at the head after the frame
+    ends, and the frame is decided within one MAC round of its end."""
+    bench = await start(dut, 23)
+    index = 31
+    bench.lk_stall = 0.0
+    profile = SecProfile(mac_len=6, fresh_len=0, fresh_bits=0, window=50)
+    bench.set_sec_profile(11, profile)
+    latency = 80
+    bench.mac.latency = (latency - 20, latency)
+    # (offset from the committed value, damaged, length)
+    run = [(1, True, 40), (1, True, 24), (1, False, 4), (1, True, 40), (1, False, 40),
+           (2, True, 32), (2, True, 40), (2, False, 3), (2, False, 40), (3, False, 24),
+           (4, True, 40), (4, False, 40), (5, False, 40)]
+    for chan in (CHAN_CAN, 2):
+        base = random.getrandbits(64)
+        await init_route(bench, index, base)
+        first = len(bench.outcomes)
+        for offset, damaged, length in run:
+            bench.chans[chan].script.append(
+                secured_spec(bench, chan, index, 11, base + offset, damaged=damaged, close=False,
+                             length=length))
+        # a result can still send younger PDUs back for a new MAC, so the
+        # frame stays open until no request has been taken for a while
+        for _ in range(len(run)):
+            await wait_verified(bench, chan, len(run), limit=len(run) * 2 * latency)
+            requests = bench.mac.requests
+            await ClockCycles(dut.clk, 40)
+            if bench.mac.requests == requests and not bench.mac.open:
+                break
+        assert len(bench.outcomes) == first, "a PDU committed before its frame ended"
+        requests = bench.mac.requests
+        end_cycle = bench.cycle
+        bench.chans[chan].script.append(end_spec())
+        await settle(bench, 0)
+        span = bench.cycle - end_cycle
+        outcomes = bench.outcomes[first:]
+        assert [seen for _, seen, _ in outcomes] == [want.reason for _, _, want in outcomes]
+        assert RSN_MAC in [want.reason for _, _, want in outcomes], "no PDU failed its MAC"
+        head_replays = bench.mac.requests - requests
+        dut._log.info("channel %d: %d requests again at the head, decided %d cycles after the end",
+                      chan, head_replays, span)
+        assert head_replays == 0, f"{head_replays} PDUs requested again after the frame ended"
+        assert span < latency, f"frame decided {span} cycles after its end"
+        assert await stored_fresh(bench, index) == (base + 5) & FRESH_MASK
+    finish(bench)
+
+
 # route counters
 
 
@@ -2127,7 +2179,7 @@ async def test_route_counters(dut):
     shadow counts, and the reads add up to the outcomes of every route."""
     bench = await start(dut, 20)
     bench.state_pool = [3, 4, 5, NUM_STATE - 1]
-    bench.snap_rate = 0.01
+    bench.snap_rate = 0.02
     bench.count_read_rate = 0.2
     bench.st_rate = 0.02
     phases = [(3000, 0.4, 0.5, 0.3), (3000, 0.9, 0.9, 0.1), (2000, 0.2, 0.3, 0.6)]
