@@ -212,8 +212,8 @@ any cycle. The oldest PDU marked for a new prediction goes first once its
 open result is in. A target counts as an uncommitted entry from the cycle
 it is picked, so the target behind it already finds it. The search looks in
 flops over the channel's reorder entries for the youngest older uncommitted
-secured entry of the same state index, the predecessor, and the reference
-is then chosen as follows:
+secured entry of the same state index whose MAC has not failed (below), the
+predecessor, and the reference is then chosen as follows:
 
 - without a predecessor, the committed freshness is read through the state
   pipeline as a read operation, which takes one commit slot like a state
@@ -261,11 +261,28 @@ bit and reference ``L`` and commits when that result is in. The queue room
 counts an entry until its outcome, not its grant, so the cancelled entries
 keep their places.
 
-A secured PDU dropped at commit marks no other entry. The younger PDUs of
-its state index may have been predicted through its candidate, but their
-results still stand whenever their received bits give the same value
-against the unchanged committed freshness, and the commit check replays any
-PDU whose result does not. When a secured PDU replays, the younger
+A MAC result with reason MAC for a PDU without received bits (``F = 0``)
+marks the younger uncommitted secured PDUs of its state index that have none
+either for a new prediction, in the cycle after the result. The failed PDU
+is passed over by every later search, so its successors are predicted from
+its own reference. With ``F = 0`` a successor predicted through a PDU that
+is then rejected never stands, because its candidate is one above the value
+the committed freshness gives. Successors with received bits are not marked,
+because their results still stand whenever their bits give the same value
+against the unchanged committed freshness. The failed PDU cannot be granted
+before the mark is taken, so a marked PDU is not in the commit pipeline.
+Like a replay, such a result gives back every target in the search pipeline.
+The result of a PDU that is already marked marks nothing.
+
+A failed result against a wrong prediction does not decide its PDU. Its
+result then does not stand at commit, and the PDU replays and marks its
+successors again, so the outcome is still the sequential one. A PDU that is
+too short, has no loaded key or has a candidate beyond the window marks
+nothing, because its value for the next PDU is its own reference already.
+Any other successor whose result does not stand is replayed by the commit
+check.
+
+When a secured PDU replays, the younger
 uncommitted secured PDUs of its state index in the channel are marked for a
 new prediction, whichever older candidate they were predicted from, and
 their candidates are no longer used. Each of them, oldest first and once
@@ -276,14 +293,13 @@ replay sends the younger entries of its channel out of the commit pipeline
 and holds the head, and a marked PDU is therefore never in the commit
 pipeline.
 
-A successor whose result does not stand usually follows the dropped PDU in
-the commit pipeline and replays within a few cycles, with the committed
-freshness as its reference and without a reference read. A successor in a
-later frame keeps its stale result until that frame has ended and only then
-replays, so there a mark at the drop would have decided it sooner. With no
-received bits (``F = 0``), a successor predicted through a dropped PDU never
-stands, because its candidate is one above the dropped one. Each such drop
-costs the younger PDUs of the route one MAC round.
+Each failed MAC of an ``F = 0`` route still costs its younger PDUs one MAC
+round, and consecutive failures cost one round each. These rounds run while
+the frames arrive, so a successor in a later frame is usually decided soon
+after its frame ends instead of replaying at the head. A successor with
+received bits whose result does not stand follows the dropped PDU in the
+commit pipeline and replays within a few cycles, with the committed
+freshness as its reference and without a reference read.
 
 The commit check is repeated on a replay's result. Another channel can
 commit a PDU of the same state index while the replay runs, and the result

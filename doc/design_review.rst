@@ -329,3 +329,106 @@ found.
      - No fix. The specification names the case in which the tunnel bound is
        not met.
      - top ``test_reject_chain`` (control cases, fail, known issue)
+
+Chained MAC requests
+--------------------
+
+Secured PDUs of one route were requested about 23 cycles apart, because each
+request waited for the candidate of the route's previous PDU. At line rate
+a port whose tunnel frames carried one route fell behind by about 6 cycles
+per frame, and frames of 32 short PDUs of one route filled the reorder
+queue. The order and state unit now searches in a pipeline and chains a
+request to the older request of its route, whose candidate the MAC unit
+passes on as the reference. The plan was reviewed by a reviewer who had
+only the requirements and the design documents. The first row is the fault
+that caused the change, the others those of the review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 5 35 25
+
+   * - failing case
+     - sev
+     - fix
+     - covered by
+   * - Every Ethernet port receives tunnel frames of four 24-byte secured
+       PDUs of one route at 10 Gb/s. Decisions fall behind from 150 to 594
+       cycles after 80 frames, and frames of 32 PDUs of one route lose good
+       PDUs as reorder queue full.
+     - B
+     - Requests of one route are chained and leave back to back, and
+       re-requests after a replay leave back to back too.
+     - order and state unit ``test_mac_route_line_rate``; top
+       ``test_secured_line_rate`` (both inputs)
+   * - A chained request's source reads no cell (too short, key not
+       loaded), so its lane could be released before the chained request
+       looks it up, and the chained lane would wait forever.
+     - A
+     - No change needed. Such a lane is released at least six cycles
+       after its candidate, the value it passes on stays until the lane is
+       taken again, and a checker asserts that every chained request finds
+       its source.
+     - MAC unit ``test_chained_requests``
+   * - A target given back while its committed-freshness read is in flight
+       lets the next target take another route's value as its reference.
+     - B
+     - Reads leave only from the last stage, one per channel, and an
+       answer is taken only by the target that sent it.
+     - order and state unit checker; ``test_mac_route_line_rate``
+   * - A replaying PDU keeps its old candidate, so re-requests are
+       predicted from a stale value and replay one after another.
+     - C
+     - A replay clears the PDU's candidate.
+     - top ``test_reject_chain`` (figures in the README)
+   * - A re-request chains to a replay that has not been accepted yet, and
+       the chained lane finds no source.
+     - A
+     - No change needed. Each channel has its own replay slot, which goes
+       before its other requests, and a checker asserts that the source is
+       open.
+     - MAC unit checker, every top-level test
+   * - A younger marked PDU is picked while an older one of its route still
+       waits for its result, is given back and picked again, and holds up
+       the fronts of the channel.
+     - C
+     - Only the oldest marked PDU is picked, once its result is in.
+     - top ``test_reject_chain``
+   * - A chained or re-requested PDU copies its key when its request is
+       taken, which can be long before its first block, so a key load in
+       between gives it the new key where the specification names the old
+       one.
+     - B
+     - No fix. The interface specification's Keys section states which
+       PDUs may be verified with either key.
+     - not tested
+   * - Targets without an older PDU of their route read the committed
+       freshness one at a time, which adds cycles to a 64-byte secured CAN
+       PDU behind short ones.
+     - C
+     - No fix. The worst 64-byte CAN decision measured is 158 cycles
+       against 160.
+     - top ``test_decision_latency_can``
+   * - A front chains to an older marked PDU that is picked one or two
+       cycles behind it, is taken first, and finds no source.
+     - A
+     - No change needed. The stale state enters the search at its first
+       stage, so such a front is given back.
+     - order and state unit checker; top ``test_reject_chain``
+   * - A route is replaced with an initialization of the same state index,
+       and PDUs of the new generation are predicted through PDUs of the old
+       one, which are dropped as route replaced.
+     - C
+     - No fix. It costs one replay per route replacement under traffic.
+     - not tested
+   * - Found at integration: an ``F = 0`` route with runs of too-short and
+       bad-MAC PDUs. With requests running ahead, every PDU is predicted
+       through older PDUs that later fail, and each failure makes its
+       successor replay at the head, so a mixed-traffic run decided its
+       worst PDU 3,429 cycles after the frame.
+     - B
+     - A PDU whose MAC result fails is passed over by later predictions of
+       its route, and with ``F = 0`` its younger PDUs are predicted again at
+       once. Requests already in lanes still run to their results, so a run
+       of failures still costs about one MAC round each.
+     - order and state unit ``test_mac_failed_run``; top ``test_mixed`` and
+       ``test_reject_chain`` (figures in the README, still fail the bound)
