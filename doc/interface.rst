@@ -548,9 +548,11 @@ accepted PDU sets the route's freshness to ``V``. A rejected PDU changes no
 state.
 
 The hardware computes MACs ahead of commit against a predicted reference:
-the candidate of the youngest older uncommitted PDU of the same route, or
-the committed value. A PDU whose candidate exceeds its predicted reference
-by more than the window is never used as a prediction for younger PDUs.
+the value that the youngest older uncommitted PDU of the same route passes
+on, or the committed value when there is none. A PDU passes on its
+candidate when it is long enough, its key is loaded and the candidate is
+within the window of its own reference, and otherwise its reference. A PDU
+whose MAC result has failed is passed over.
 Every PDU still goes through the commit check, because its prediction is
 wrong when an older PDU of the route was rejected. Its MAC result stands
 when its received bits give the same candidate against the committed
@@ -1110,9 +1112,11 @@ more MAC blocks than its port's issue slot serves while the frame arrives
 lane. And when a secured PDU is rejected and the next PDU of its route was
 predicted through it, that PDU's result does not stand whenever its
 received bits give another candidate against the committed freshness,
-which is always so with ``F = 0``. Its MAC is then computed again, the
-younger PDUs of the route are requested again one after another, about 25
-cycles apart, and every entry behind them in the channel waits. A rejected
+which is always so with ``F = 0``. Its MAC is then computed again at the
+head of its channel, the younger PDUs of the route are requested again
+together and share the port's MAC lanes, and every entry behind them in
+the channel waits. With ``F = 0`` each rejected PDU that is followed by
+another PDU of its route in flight can cost about one MAC round. A rejected
 PDU that is too short, has no loaded key, or whose candidate was beyond the
 window delays nothing.
 
