@@ -257,8 +257,8 @@ the same logic has 49.9 ps.
 Unit runs
 ---------
 
-Each unit was last synthesized alone with ``make synth UNIT=<unit>`` on two
-threads. A unit run times the unit's ports against the same 30 % budget as
+Each unit was last synthesized alone with ``make synth UNIT=<unit>`` on two or
+three threads. A unit run times the unit's ports against the same 30 % budget as
 the full design, so its figures differ from the unit's row above.
 
 .. list-table::
@@ -275,10 +275,10 @@ the full design, so its figures differ from the unit's row above.
      - 236.1
      - reference count sum into the free flag
    * - ``cvy_csr``
-     - 52,959
-     - 13,481
-     - 0.8
-     - counter bank forwarding
+     - 51,192
+     - 13,485
+     - 4.1
+     - drop log egress counts
    * - ``cvy_lkp``
      - 72,116
      - 17,945
@@ -290,24 +290,24 @@ the full design, so its figures differ from the unit's row above.
      - 49.9
      - ``g_chan[0]`` store phase logic
    * - ``cvy_mac``
-     - 114,743
-     - 18,786
-     - 95.9
-     - ``lane_plain`` from the calendar
+     - 120,795
+     - 20,678
+     - 24.9
+     - ``sta_mac_req_chan`` into the lane cell registers
    * - ``cvy_sta``
-     - 368,614
-     - 97,148
-     - 59.6
-     - state forwarding into the modify stage
+     - 394,000
+     - 99,359
+     - 0.7
+     - retire pointer into the stale pick and ``wait_flag``
    * - ``cvy_rel``
      - 241,908
      - 55,516
      - 5.1
      - time port into the take decision
    * - ``cvy_egr``
-     - 656,168
-     - 157,529
-     - 34.6
+     - 657,150
+     - 157,533
+     - 63.9
      - chunk state into the descriptor FIFO read
 
 The MAC unit's slot now adds the first round key and selects the operation
