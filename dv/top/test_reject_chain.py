@@ -5,7 +5,7 @@ from cocotb.triggers import ClockCycles
 
 from cvy_env import NUM_ETH
 from cvy_frames import build_tunnel_payload
-from cvy_model import RSN_FRESHNESS, RSN_MAC, RSN_NONE
+from cvy_model import RSN_FRESHNESS, RSN_MAC, RSN_NONE, RSN_ROQ_FULL, drop_cnt_reg
 from cvy_release import UnitWatch, mac_unit_present
 from cvy_scenarios import measure, summary
 from cvy_secure import candidate, split
@@ -262,11 +262,24 @@ class ChainBench(Bench):
                 self.errors.append("%s, state %d: committed freshness 0x%x, the last accepted value 0x%x"
                                    % (chain.name, state, seen, expected))
 
+    async def count_roq_drops(self):
+        """Reads the reorder-queue-full drop counter. The specification
+        gives no depth of the reorder queues, so the model cannot predict
+        these drops, and every other check after one is not judged."""
+        self.roq_drops = await self.env.read(drop_cnt_reg(RSN_ROQ_FULL))
+
     def finish(self):
         """Fails on the other checks first, then on the decision bound with a
-        message of its own, so that the two can be told apart."""
+        message of its own, so that the two can be told apart. A run with
+        reorder-queue-full drops fails with a message of its own as well."""
         for error in self.late:
             self.env.log.error(error)
+        if getattr(self, "roq_drops", 0):
+            for error in self.construction + self.errors:
+                self.env.log.error(error)
+            raise AssertionError("reorder queue full: %d PDUs dropped as reorder queue full, which the model "
+                                 "does not predict; %d other errors and %d beyond the decision bound follow"
+                                 % (self.roq_drops, len(self.construction + self.errors), len(self.late)))
         super().finish()
         if self.late:
             raise AssertionError("decision bound: %d errors, first: %s" % (len(self.late), self.late[0]))
@@ -323,6 +336,7 @@ async def test_reject_chain_every_port(dut):
         bench.set_limits([chain for chain in chains if chain.port == port])
     await bench.env.wait_sources()
     await bench.committed(chains)
+    await bench.count_roq_drops()
     await bench.check()
     worst = [bench.judge(chain, "reject_chain_loaded") for chain in chains]
     bench.report("reject_chain_loaded", worst)
