@@ -146,16 +146,13 @@ report.
 Latest figures
 --------------
 
-Taken with ``make synth`` on 4 threads. The design meets 600 MHz at the slow
-corner with 3.2 ps to spare, on the phase logic of an ingress store. Figures
-move between runs, because synthesis trades spare time for area until a
-path only just meets, and because nets of high fan-out are timed before
-any repair. The run before missed by 175.0 ps in the MAC unit, where the
-slot's key and operation registers fed the first AES round, by 31.8 ps in
-the ingress, on ``can_rx_valid`` into the CAN header registers, and by
-7.0 ps in the egress. The slot now adds the first round key in its own
-register stage, the CAN adapter loads its data registers without the valid
-input, and the egress has the changes listed under Unit runs.
+Taken with ``make synth`` on 2 threads, on the RTL of this release. The
+design misses 600 MHz at the slow corner by 254.1 ps, in the order and
+state unit, and by 26.1 ps in the ingress. Figures move between runs,
+because synthesis trades spare time for area until a path only just meets,
+and because nets of high fan-out are timed before any repair. The run
+before, on the RTL before the chained MAC requests, met with 3.2 ps to
+spare.
 
 .. list-table:: Design
    :header-rows: 1
@@ -163,21 +160,21 @@ input, and the egress has the changes listed under Unit runs.
    * - figure
      - value
    * - cells
-     - 1,562,362
+     - 1,555,515
    * - registers
-     - 374,585
+     - 378,620
    * - cell and macro area
-     - 525,059 um\ :sup:`2`
+     - 528,370 um\ :sup:`2`
    * - macros
      - 760: 452 ``fakeregfile_128x64``, 89 ``fakeregfile_32x46``,
        180 ``fakeregfile_64x64``, 22 ``fakeram7_2048x39``,
        16 ``fakeram7_256x256``, 1 ``fakeram7_128x64``
    * - run time
-     - 707 s
+     - 1,251 s
    * - worst setup slack
-     - 3.2 ps
+     - -254.1 ps
    * - total negative slack
-     - 0.0 ps
+     - -142,583.4 ps
 
 .. list-table:: Setup slack per unit
    :header-rows: 1
@@ -189,70 +186,73 @@ input, and the egress has the changes listed under Unit runs.
      - failing
      - worst slack (ps)
    * - ``u_ing``
-     - 95,148
+     - 93,562
      - 24,990
      - 28,516
-     - 0
-     - 3.2
+     - 1
+     - -26.1
    * - ``u_buf``
-     - 11,318
+     - 11,175
      - 2,460
      - 15,458
      - 0
-     - 131.8
+     - 163.8
    * - ``u_lkp``
-     - 70,716
+     - 71,639
      - 17,945
      - 18,857
      - 0
-     - 277.5
+     - 125.0
    * - ``u_sta``
-     - 363,797
-     - 95,308
-     - 108,696
-     - 0
-     - 55.5
+     - 387,601
+     - 97,513
+     - 110,909
+     - 1,261
+     - -254.1
    * - ``u_mac``
-     - 121,600
-     - 18,653
-     - 20,278
+     - 120,480
+     - 20,477
+     - 22,102
      - 0
-     - 187.6
+     - 207.6
    * - ``u_rel``
-     - 205,904
+     - 200,260
      - 44,205
      - 64,728
      - 0
-     - 147.4
+     - 22.9
    * - ``u_egr``
-     - 640,428
-     - 157,520
-     - 158,778
+     - 618,930
+     - 157,524
+     - 158,782
      - 0
-     - 26.8
+     - 24.1
    * - ``u_csr``
-     - 53,075
-     - 13,481
-     - 13,877
+     - 51,494
+     - 13,485
+     - 13,880
      - 0
-     - 19.4
+     - 94.1
    * - output and input ports
      -
      -
      - 2,019
      - 0
-     - 571.0
+     - 462.6
 
-The cell counts of the units do not add up to the total, because the reset
-synchronizer, the buffer read mux and the port buffers of the top are
-counted only there.
+The cell counts of the units do not add up to the total, because the buffer
+read mux and the port buffers of the top are counted only there.
 
-The least slack is in the ingress (3.2 ps), from the record FIFO of an
-Ethernet channel into the phase logic of its store
-(``g_chan[*].u_chan.u_store.phase_from[*]``) and from the record stage of a
-port (``u_rec.beat_index_s7``) into the FIFO count, through nets of 84 and
-88 loads that the report times before any repair. In the ingress's own run
-the same logic has 49.9 ps.
+The failing paths of the order and state unit run from the head pointer of
+each reorder queue (``u_roq.head``) into the entry flags of its predictor
+(``u_pred.route``, ``no_bits``, ``live``, ``wait_flag`` and others),
+through 14 to 17 levels of logic: the retirement of the head entry clears
+those flags in the same cycle. The unit's own run meets with 0.7 ps on a
+neighbouring path, so the full-design run sizes this logic differently.
+Registering the retirement before it reaches the flags would take the head
+pointer off these paths. The ingress path is the phase logic of a store
+(``g_chan[*].u_chan.u_store.phase_from[*]``), which met with 3.2 ps in the
+run before and has 49.9 ps in the ingress's own run.
 
 Unit runs
 ---------
