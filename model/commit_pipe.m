@@ -157,6 +157,17 @@ begin
   return ACCEPT;
 end;
 
+-- back to the reference service, its old prediction forgotten
+procedure repredict(var e: entry_t);
+begin
+  e.phase := PREDICT;
+  undefine e.ref;
+  undefine e.cand;
+  undefine e.usable;
+  undefine e.mac_ok;
+  e.failed := false;
+end;
+
 procedure clear_op(var op: op_rec_t);
 begin
   undefine op;
@@ -350,12 +361,7 @@ ruleset arrive: 0..12; start: 0..2; start_route: route_t do
         if q < count then
           slot := slot_of(q);
           if queue[slot].route = queue[head_slot].route & queue[slot].phase != PREDICT then
-            queue[slot].phase := PREDICT;
-            undefine queue[slot].ref;
-            undefine queue[slot].cand;
-            undefine queue[slot].usable;
-            undefine queue[slot].mac_ok;
-            queue[slot].failed := false;
+            repredict(queue[slot]);
           end;
         end;
       end;
@@ -421,12 +427,7 @@ ruleset arrive: 0..12; start: 0..2; start_route: route_t do
                 slot := slot_of(q);
                 if queue[slot].route = route & fresh_bits(route) = 0 & queue[slot].phase != PREDICT then
                   assert queue[slot].phase != ISSUED "a PDU behind a pending MAC result was issued";
-                  queue[slot].phase := PREDICT;
-                  undefine queue[slot].ref;
-                  undefine queue[slot].cand;
-                  undefine queue[slot].usable;
-                  undefine queue[slot].mac_ok;
-                  queue[slot].failed := false;
+                  repredict(queue[slot]);
                 end;
               end;
             end;
