@@ -1,4 +1,5 @@
 import argparse
+import math
 import re
 import sys
 from pathlib import Path
@@ -11,6 +12,11 @@ def read(path, problems):
         problems.append(f"missing report: {path}")
         return None
     return path.read_text(errors="replace")
+
+
+# A slack just below zero is printed as -0.0, which must fail as well.
+def below_zero(value):
+    return value < 0 or math.copysign(1.0, value) < 0
 
 
 def corner_slack(text, problems):
@@ -30,7 +36,8 @@ def corner_slack(text, problems):
             routed = line.endswith("1")
         elif group and key:
             value = float(group[1])
-            slack[key] = value if slack[key] is None else min(slack[key], value)
+            if slack[key] is None or below_zero(value - slack[key]):
+                slack[key] = value
         else:
             problems.append(f"corner slack: unparsed line '{line}'")
     return slack, routed
@@ -109,7 +116,7 @@ def main():
         for check, value in (("setup", setup), ("hold", hold)):
             if value is None:
                 problems.append(f"{corner} {check}: no worst slack")
-            elif value < 0:
+            elif below_zero(value):
                 problems.append(f"{corner} {check}: worst slack {value} ps")
 
     for problem in problems:
