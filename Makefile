@@ -350,6 +350,8 @@ synth:
 
 # place and route, outside ci: each unit as its own top, synthesized as by
 # make synth and taken through the OpenROAD flow in $(BUILD)/pnr/<unit>/
+# make pnr UNIT=buf [MODULE=cvy_buf_rdmux]: one unit, or a module of it in
+# $(BUILD)/pnr/<module>/
 
 PNR_UNITS := buf csr lkp ing mac rel sta egr
 PNR_CORES ?= 3
@@ -364,7 +366,8 @@ pnr_reports = $(call pnr_work,$(1))/reports/$(PNR_PLATFORM)/$(1)/base
 # is told they are up to date (-o), so it skips its own synthesis. It runs
 # outside this make's job server and variables.
 pnr_flow = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-	DESIGN_CONFIG=$(CURDIR)/pnr/config.mk UNIT=$(1) SYNTH_DIR=$(abspath $(BUILD))/synth/$(1) \
+	DESIGN_CONFIG=$(CURDIR)/pnr/config.mk UNIT=$(pnr_unit) MODULE=$(MODULE) \
+	SYNTH_DIR=$(abspath $(BUILD))/synth/$(1) \
 	FLOW_HOME=$(FLOW_HOME) WORK_HOME=$(call pnr_work,$(1)) NUM_CORES=$(PNR_CORES) \
 	OPENROAD_EXE=$(PNR_OPENROAD_EXE) \
 	-o $(call pnr_results,$(1))/1_2_yosys.v -o $(call pnr_results,$(1))/1_2_yosys.sdc \
@@ -372,23 +375,26 @@ pnr_flow = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) --no-print-directory 
 
 .PHONY: pnr
 pnr:
-	@status=0; for unit in $(or $(UNIT),$(PNR_UNITS)); do \
-	  $(MAKE) --no-print-directory run-pnr-$$unit || status=1; \
+	$(if $(MODULE),$(if $(UNIT),,$(error MODULE=$(MODULE) needs its UNIT)))
+	@status=0; for block in $(or $(MODULE),$(UNIT),$(PNR_UNITS)); do \
+	  $(MAKE) --no-print-directory run-pnr-$$block || status=1; \
 	done; exit $$status
 
 run-pnr-%: run = $(call pnr_work,$*)
+run-pnr-%: pnr_unit = $(if $(MODULE),$(UNIT),$*)
+run-pnr-%: pnr_top = $(or $(MODULE),cvy_$*)
 run-pnr-%:
 	@$(call require,pnr/config.mk pnr/cvy_pnr.sdc pnr/corner_slack.tcl pnr/check_pnr.py pnr/macro_lef.py)
 	@[ -x "$(PNR_OPENROAD_EXE)" ] || { echo "place and route tool not found" >&2; exit 1; }
-	@$(MAKE) --no-print-directory synth UNIT=$* MODULE=
+	@$(MAKE) --no-print-directory synth UNIT=$(pnr_unit) MODULE=$(MODULE)
 	@rm -rf $(run) && mkdir -p $(call pnr_results,$*)
 	@cp $(BUILD)/synth/$*/netlist.v $(call pnr_results,$*)/1_2_yosys.v
 	@cp pnr/cvy_pnr.sdc $(call pnr_results,$*)/1_2_yosys.sdc
 	@python3 pnr/macro_lef.py $(run)/lef $(addprefix $(ASAP7)/lef/,$(addsuffix .lef,$(ASAP7_MACROS)))
-	@echo "pnr cvy_$*: $(PNR_CORES) cores, log in $(run)/flow.log"
+	@echo "pnr $(pnr_top): $(PNR_CORES) cores, log in $(run)/flow.log"
 	@start=$$(date +%s); status=0; \
 	$(call pnr_flow,$*) > $(run)/flow.log 2>&1 || status=$$?; \
-	echo "pnr cvy_$*: flow exit $$status, $$(( $$(date +%s) - start )) s" | tee $(run)/time.txt; \
+	echo "pnr $(pnr_top): flow exit $$status, $$(( $$(date +%s) - start )) s" | tee $(run)/time.txt; \
 	[ $$status = 0 ] || tail -n 30 $(run)/flow.log
 	@python3 pnr/check_pnr.py --flow-status $$(grep -o 'exit [0-9]*' $(run)/time.txt | cut -d ' ' -f 2) \
 	  $(call pnr_logs,$*) $(call pnr_reports,$*) | tee $(run)/summary.txt

@@ -1,9 +1,10 @@
-# set by make pnr: UNIT, SYNTH_DIR (the unit's netlist) and WORK_HOME (with lef/)
+# set by make pnr: UNIT, MODULE when a module of the unit is laid out alone,
+# SYNTH_DIR (the netlist) and WORK_HOME (with lef/)
 PNR_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 
 export PLATFORM = asap7
-export DESIGN_NAME = cvy_$(UNIT)
-export DESIGN_NICKNAME = $(UNIT)
+export DESIGN_NAME = $(or $(MODULE),cvy_$(UNIT))
+export DESIGN_NICKNAME = $(or $(MODULE),$(UNIT))
 
 export SYNTH_NETLIST_FILES = $(SYNTH_DIR)/netlist.v
 export SDC_FILE = $(PNR_DIR)/cvy_pnr.sdc
@@ -26,6 +27,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(MACRO_LIBS)
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
+
+# The read mux has 887 ports on 56 um2 of cells, and a core of 40 % leaves
+# 63 um of die edge where its pins need 85 um. The wider margin gives the
+# pins that edge and keeps the core at the units' utilization.
+ifeq ($(MODULE),cvy_buf_rdmux)
+export CORE_MARGIN = 6
+endif
 
 # Hold is repaired with 10 ps to spare, because routing after the repair
 # left the release unit 0.1 ps short at the fast corner with no margin.
