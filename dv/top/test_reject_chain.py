@@ -4,7 +4,7 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 from cvy_env import NUM_ETH
-from cvy_frames import build_tunnel_payload
+from cvy_frames import MAX_FRAME, build_tunnel_payload
 from cvy_model import RSN_FRESHNESS, RSN_MAC, RSN_NONE, RSN_ROQ_FULL, drop_cnt_reg
 from cvy_release import UnitWatch, mac_unit_present
 from cvy_scenarios import measure, summary
@@ -15,6 +15,7 @@ from test_load import SECURED_LENGTHS, TUNNEL_LIMIT
 from test_mac import ETYPE, UDP_PORT, Bench, random_key
 
 PDUS = 20
+LONGEST = 64
 KEY_INDEX = 7
 # added to the decision latency bound of an entry for each delaying rejection
 # ahead of it in its channel; the interface specification grants none
@@ -147,7 +148,7 @@ class ChainBench(Bench):
                                   rng.getrandbits(48), dest=1 << out_bus)
         return sender, bus, ident
 
-    async def chain(self, case, profile, port):
+    async def chain(self, case, profile, port, length=None):
         rng = self.rng
         chain = Chain(case, profile, port, self.env.model.sec_profile(profile[0]))
         stamp = self.stamp()
@@ -160,7 +161,8 @@ class ChainBench(Bench):
             if kind == "copy":
                 chain.pdus.append(chain.pdus[-1])
             else:
-                chain.pdus.append(sender.pdu(bus, ident, 0, stamp, kind, rng.choice(SECURED_LENGTHS)))
+                size = rng.choice(SECURED_LENGTHS) if length is None else length
+                chain.pdus.append(sender.pdu(bus, ident, 0, stamp, kind, size))
             if kind == "good":
                 chain.values.setdefault(sender.state_idx, []).append(sender.fresh)
             chain.senders.append(sender)
@@ -169,10 +171,17 @@ class ChainBench(Bench):
 
     def tunnel_frame(self, pdus):
         rng = self.rng
+        payload = build_tunnel_payload(pdus)
         udp = rng.random() < 0.5
+        tags = rng.choice((0, 1))
+
+        # 20 PDUs of 64 bytes leave no room for the IPv4 and UDP headers
+        # within the longest frame, so such a frame goes in EtherType encapsulation
+        if udp and 14 + 4 * tags + 28 + len(payload) > MAX_FRAME:
+            udp = False
+
         self.env.cover("reject chain, %s" % ("UDP" if udp else "EtherType"))
-        return self.traffic.tunnel_frame(build_tunnel_payload(pdus), udp, ETYPE, UDP_PORT,
-                                         tags=rng.choice((0, 1)))
+        return self.traffic.tunnel_frame(payload, udp, ETYPE, UDP_PORT, tags=tags)
 
     def unsecured_pdus(self):
         return [replace(self.traffic.pdu(length=self.rng.choice((8, 12, 16)), fdf=1), ide=0,
@@ -268,10 +277,11 @@ class ChainBench(Bench):
         these drops, and every other check after one is not judged."""
         self.roq_drops = await self.env.read(drop_cnt_reg(RSN_ROQ_FULL))
 
-    def finish(self):
+    def finish(self, bound_text=None):
         """Fails on the other checks first, then on the decision bound with a
         message of its own, so that the two can be told apart. A run with
-        reorder-queue-full drops fails with a message of its own as well."""
+        reorder-queue-full drops fails with a message of its own as well.
+        bound_text replaces the first late entry in the bound message."""
         for error in self.late:
             self.env.log.error(error)
         if getattr(self, "roq_drops", 0):
@@ -282,7 +292,8 @@ class ChainBench(Bench):
                                  % (self.roq_drops, len(self.construction + self.errors), len(self.late)))
         super().finish()
         if self.late:
-            raise AssertionError("decision bound: %d errors, first: %s" % (len(self.late), self.late[0]))
+            raise AssertionError("decision bound: %d errors, %s"
+                                 % (len(self.late), bound_text or "first: %s" % self.late[0]))
 
     def report(self, prefix, worst_by_chain):
         for group in GROUP_NAMES:
@@ -293,6 +304,27 @@ class ChainBench(Bench):
                     limit="%d plus %d per delaying rejection ahead" % (TUNNEL_LIMIT, REJECTION_CYCLES))
 
 
+async def run_chains(bench, prefix, length=None):
+    """Sends one chain at a time for every case and profile and judges each.
+    Returns (chain, worst by group) of every chain."""
+    judged = []
+    number = 0
+    for profile in PROFILES:
+        for case in CASES + ((SPREAD,) if profile[3] == 8 else ()):
+            chain = await bench.chain(case, profile, number % NUM_ETH, length)
+            number += 1
+            bench.send(chain)
+            bench.set_limits([chain])
+            await bench.env.wait_sources()
+            await bench.committed([chain])
+            judged.append((chain, bench.judge(chain, prefix)))
+            await bench.check_routes(chain)
+    bench.report(prefix, [worst for _, worst in judged])
+    await bench.check()
+    bench.errors += bench.watch.errors
+    return judged
+
+
 @cocotb.test(timeout_time=300, timeout_unit="us")
 async def test_reject_chain(dut):
     """Tunnel frames of 20 secured PDUs of one route with F = 0, 8 and 16,
@@ -300,21 +332,7 @@ async def test_reject_chain(dut):
     plain frame and an unsecured tunnel frame on the same port."""
     bench = ChainBench(dut)
     await bench.start()
-    worst = []
-    number = 0
-    for profile in PROFILES:
-        for case in CASES + ((SPREAD,) if profile[3] == 8 else ()):
-            chain = await bench.chain(case, profile, number % NUM_ETH)
-            number += 1
-            bench.send(chain)
-            bench.set_limits([chain])
-            await bench.env.wait_sources()
-            await bench.committed([chain])
-            worst.append(bench.judge(chain, "reject_chain"))
-            await bench.check_routes(chain)
-    bench.report("reject_chain", worst)
-    await bench.check()
-    bench.errors += bench.watch.errors
+    await run_chains(bench, "reject_chain")
     bench.finish()
 
 
@@ -344,3 +362,19 @@ async def test_reject_chain_every_port(dut):
         await bench.check_routes(chain)
     bench.errors += bench.watch.errors
     bench.finish()
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def test_reject_chain_longest(dut):
+    """The cases of test_reject_chain with every secured PDU 64 bytes long.
+    The bound message gives the latest decision of a secured PDU of each
+    chain."""
+    bench = ChainBench(dut)
+    await bench.start()
+    judged = await run_chains(bench, "reject_chain_longest", LONGEST)
+    latest = []
+    for chain, worst in judged:
+        pdus = [worst[group][0] for group in ("ahead", "behind") if worst[group] is not None]
+        latest.append("F=%d %s %s" % (chain.fresh_bits, chain.case, max(pdus) if pdus else "none"))
+    bench.finish("worst decision of a %d-byte secured PDU in cycles after its frame's last beat (bound %d): %s"
+                 % (LONGEST, TUNNEL_LIMIT, ", ".join(latest)))
