@@ -9,7 +9,7 @@ from cvy_env import CLOCK_PS, NUM_ETH, REASON_NAMES, CvyEnv, sim_cycle, sim_ns, 
 from cvy_frames import TPID_CTAG, Pdu, build_tunnel_payload, can_beats
 from cvy_model import (RATE_BYTES, RATE_INTERVAL, RATE_OFF, RATE_PDUS, REG_PORT_SPEED, REG_ST_CMD,
                        REG_LOG_COUNT, REG_LOG_ENTRY0, REG_LOG_POP, REG_ST_FRESH0, REG_ST_FRESH1,
-                       REG_ST_TIME0, REG_ST_TIME1, RSN_BUF_FULL, RSN_INVALID_KEY, RSN_NONE, RSN_ROQ_FULL, ST_OP_READ,
+                       REG_ST_TIME0, REG_ST_TIME1, RSN_BUF_FULL, RSN_NONE, RSN_ROQ_FULL, ST_OP_READ,
                        TBL_TGT_DEFAULT, TBL_TGT_EXACT, TBL_TGT_TERN, TUN_CTRL_ETYPE_EN, TUN_CTRL_UDP_EN,
                        delay_reg, drop_cnt_reg, port_reg, st_cmd)
 from cvy_routes import Routes, Sender, configure_tunnels, default_kind, key_kind, random_sec_profiles, \
@@ -45,9 +45,16 @@ CAN_CROWD_WINDOW = 100
 CAN_CROWD_LIMIT = 4
 # a further group of secured CAN PDUs adds one MAC round
 MAC_ROUND_CYCLES = 100
-# added for each rejection ahead that delays an entry; the interface
-# specification names the case but grants no allowance
-REJECTION_CYCLES = 0
+# a channel's MAC issue slot takes one block every five cycles
+ISSUE_CYCLES = 5
+BLOCK_BYTES = 16
+LOAD_WINDOW = 100
+REDUCED_CASES = 8
+ROUTE_HISTORY = 6
+LANES_CASE = "PDU of a frame needing more MAC blocks than its issue slot serves"
+REQUEST_CASE = "PDU at or behind a re-request after a rejection of its route"
+BEHIND_CASE = "entry waiting behind such a PDU in its channel"
+NO_CASE = "none of these"
 # release limits of a source group, over windows of 128 ns (77 cycles)
 GROUP_WINDOW = 77
 GROUP_LIMIT = 60
@@ -90,6 +97,25 @@ class Flow:
 
 def channel_of(source):
     return source - PORT_ETH0 if source >= PORT_ETH0 else NUM_ETH
+
+
+def mac_blocks(payload_length):
+    """AES blocks of the CMAC message: data ID, payload and the full
+    freshness value."""
+    return max(1, -(-(2 + payload_length + 8) // BLOCK_BYTES))
+
+
+def arrival_cycle(outcome):
+    """The cycle in which a PDU's last byte was taken; a tunnel PDU's
+    beat is placed between its frame's first and last beat."""
+    last_byte = getattr(outcome, "last_byte", None)
+    start = getattr(outcome, "start_cycle", None)
+    if last_byte is None or start is None:
+        return outcome.end_cycle
+    beats = -(-outcome.frame_bytes // 8)
+    if beats < 2:
+        return outcome.end_cycle
+    return start + (outcome.end_cycle - start) * ((last_byte - 1) // 8) // (beats - 1)
 
 
 def entry_of(tables, key):
@@ -138,6 +164,7 @@ class MixedBench:
         self.etype = 0x88B5
         self.udp_port = 49152
         self._watch_commits()
+        self._stamp_starts()
 
     def _watch_commits(self):
         """Checks on every commit that accepted freshness steps forward
@@ -147,19 +174,28 @@ class MixedBench:
 
         def checked(outcome):
             outcome.secured = False
+            outcome.verified = False
             outcome.candidate = None
+            outcome.blocks = 0
             if outcome.kind == "pdu" and outcome.key is not None:
                 hit, bits = model.tables.lookup(outcome.key)
                 action = Action.unpack(bits)
                 outcome.secured = hit != HIT_NONE and action.sec_prof != 0
                 profile = model.sec_profile(action.sec_prof)
+                # the PDUs that reach the security checks at commit
+                outcome.verified = (outcome.secured and outcome.reason == RSN_NONE and outcome.pdu is not None
+                                    and action.dest != 0 and action.gen == model.state[action.state_idx].gen)
+                outcome.committed_fresh = model.state[action.state_idx].fresh
+                outcome.profile = profile
+                outcome.key_loaded = model.keys[action.key_idx] is not None
                 parts = split(outcome.pdu.data, profile) if outcome.secured and outcome.pdu is not None else None
                 if parts is not None:
-                    outcome.committed_fresh = model.state[action.state_idx].fresh
                     outcome.received = parts[1]
                     outcome.fresh_bits = profile.fresh_bits
                     outcome.candidate = candidate(outcome.committed_fresh, profile.fresh_bits, parts[1])
                     outcome.window = profile.window
+                    if outcome.key_loaded:
+                        outcome.blocks = mac_blocks(len(parts[0]))
             commit(outcome)
             if outcome.accepted and outcome.fresh is not None:
                 state = model.state[outcome.state_idx]
@@ -173,6 +209,18 @@ class MixedBench:
                 self.env.cover("accepted secured PDU")
 
         model._commit = checked
+
+    def _stamp_starts(self):
+        env = self.env
+        eth_commit = env._eth_commit
+
+        def stamped(item):
+            eth_commit(item)
+            for outcome in item.outcomes:
+                outcome.start_cycle = item.start_cycle
+                outcome.frame_bytes = len(item.frame)
+
+        env._eth_commit = stamped
 
     # setup
 
@@ -430,13 +478,15 @@ class MixedBench:
         rng, traffic, env = self.rng, self.traffic, self.env
         senders = {}
         error = False
+        pdus = None
         roll = rng.random()
         if roll < self.mix.tunnel_share:
             pdus = self._tunnel_pdus(port, senders)
             if not pdus:
                 return False
             udp = rng.random() < 0.5
-            frame = traffic.tunnel_frame(build_tunnel_payload(pdus), udp, self.etype, self.udp_port,
+            payload = build_tunnel_payload(pdus)
+            frame = traffic.tunnel_frame(payload, udp, self.etype, self.udp_port,
                                          tags=rng.choice((0, 0, 1, 2)), options=rng.choice((0, 0, 1)) if udp else 0,
                                          pad=rng.choice((0, 0, 5, 20)))
             error = rng.random() < 0.03
@@ -463,6 +513,11 @@ class MixedBench:
         if any(outcome.key is not None and not self._usable(outcome.key)[0] for outcome in outcomes):
             return False
         outcomes = env.send_eth(port, frame, error=error, gap=rng.randrange(*self.mix.eth_gap))
+        if pdus is not None and len(outcomes) == len(pdus):
+            end = frame.find(payload) + 1
+            for outcome, pdu in zip(outcomes, pdus):
+                end += pdu.size
+                outcome.last_byte = end
         self._track(outcomes, senders)
         return True
 
@@ -802,80 +857,151 @@ class MixedBench:
         return crowds
 
     @staticmethod
-    def rejections_ahead(outcomes):
-        """For every decided entry, the rejected secured PDUs that delay it.
-        Such a PDU is rejected for another reason than too short or invalid
-        key, its candidate lies within the window of its predicted reference
-        and is not below the value of the next PDU of the route. It counts for
-        that next PDU and every entry of the channel behind it that ended
-        before that PDU was decided."""
+    def channels(outcomes):
+        """Decided entries of every ingress channel, in arrival order."""
         channels = defaultdict(list)
         for outcome in outcomes:
             if outcome.key is not None and getattr(outcome, "commit_cycle", None) is not None:
                 channels[channel_of(outcome.source)].append(outcome)
-        ahead = {}
-        for entries in channels.values():
-            entries.sort(key=lambda outcome: outcome.commit_cycle)
-            # Predictions use the youngest older usable PDU of the route that
-            # had not committed by the last beat; the exact cycle of the
-            # prediction is not visible.
-            routes = defaultdict(list)
-            predicted = {}
-            for outcome in entries:
-                if getattr(outcome, "candidate", None) is None:
-                    continue
-                reference = outcome.committed_fresh
-                for older, value in reversed(routes[outcome.state_idx]):
-                    if older.commit_cycle > outcome.end_cycle:
-                        reference = value
-                        break
-                value = candidate(reference, outcome.fresh_bits, outcome.received)
-                predicted[id(outcome)] = value
-                if distance(value, reference) <= outcome.window:
-                    routes[outcome.state_idx].append((outcome, value))
-            usable = {id(older) for history in routes.values() for older, _ in history}
-            holds = []
-            for position, rejected in enumerate(entries):
-                if rejected.accepted or id(rejected) not in usable or rejected.reason == RSN_INVALID_KEY:
-                    continue
-                later = next((index for index in range(position + 1, len(entries))
-                              if entries[index].state_idx == rejected.state_idx
-                              and getattr(entries[index], "candidate", None) is not None), None)
-                if later is None:
-                    continue
-                reference = entries[later].committed_fresh
-                if distance(predicted[id(rejected)], reference) >= distance(entries[later].candidate, reference):
-                    holds.append((later, entries[later].commit_cycle))
-            for position, outcome in enumerate(entries):
-                ahead[id(outcome)] = sum(1 for later, decided in holds
-                                         if later <= position and outcome.end_cycle <= decided)
-        return ahead
+        return channels
 
     @staticmethod
-    def route_before(outcomes, outcome):
-        """The secured PDUs of the same route and channel that ended within
-        the CAN bound before a PDU, as reason and cycles ahead."""
-        channel = channel_of(outcome.source)
-        ahead = ["%s %d" % (REASON_NAMES[other.reason], outcome.end_cycle - other.end_cycle)
-                 for other in outcomes
-                 if other is not outcome and getattr(other, "secured", False)
-                 and other.state_idx == outcome.state_idx and channel_of(other.source) == channel
-                 and other.end_cycle is not None
-                 and 0 <= outcome.end_cycle - other.end_cycle <= CAN_DECISION_CYCLES]
-        return "route's PDUs ahead (outcome, cycles): %s" % (", ".join(ahead) or "none")
+    def frame_blocks(outcomes):
+        """For every PDU of a tunnel frame, the MAC blocks of the frame's
+        verified PDUs and the blocks that its port's issue slot serves from
+        the frame's first beat to its last."""
+        frames = defaultdict(list)
+        for outcome in outcomes:
+            if outcome.kind == "pdu" and outcome.source >= PORT_ETH0 and outcome.end_cycle is not None \
+                    and getattr(outcome, "start_cycle", None) is not None:
+                frames[outcome.source, outcome.end_cycle].append(outcome)
+        for pdus in frames.values():
+            blocks = sum(pdu.blocks for pdu in pdus if getattr(pdu, "verified", False))
+            served = -(-(pdus[0].end_cycle - pdus[0].start_cycle + 1) // ISSUE_CYCLES)
+            for pdu in pdus:
+                pdu.frame_blocks = (blocks, served)
+
+    @staticmethod
+    def re_requests(entries):
+        """The PDUs of a channel whose MAC is requested again because an
+        older PDU of their route was rejected. Each verified PDU is
+        predicted from the value that the youngest older undecided PDU of
+        its route passes on, and is requested again when its received bits
+        give another candidate against the committed freshness. The cycle of
+        a prediction is not seen at the ports, so the PDU's last byte stands
+        for it, and an older PDU that failed is taken as not yet passed
+        over."""
+        requested = []
+        passed = {}
+        for outcome in entries:
+            if not getattr(outcome, "verified", False):
+                continue
+            older = passed.get(outcome.state_idx)
+            reference = outcome.committed_fresh
+            if older is not None and older[0].commit_cycle > arrival_cycle(outcome):
+                reference = older[1]
+            value = reference
+            if outcome.candidate is not None and outcome.key_loaded:
+                predicted = candidate(reference, outcome.fresh_bits, outcome.received)
+                if predicted != outcome.candidate:
+                    requested.append(outcome)
+                if distance(predicted, reference) <= outcome.window:
+                    value = predicted
+            passed[outcome.state_idx] = (outcome, value)
+        return requested
+
+    def classify(self, channels):
+        """Names the case of every decided entry, the first that holds of:
+        a PDU of a tunnel frame beyond its issue slot, a PDU at or behind a
+        re-request of its route, an entry that ended before such a PDU
+        ahead of it in the channel was decided."""
+        for entries in channels.values():
+            requested = {id(outcome) for outcome in self.re_requests(entries)}
+            route_request = {}
+            excused_until = None
+            for outcome in entries:
+                blocks = getattr(outcome, "frame_blocks", None)
+                again = False
+                if getattr(outcome, "verified", False):
+                    again = route_request.get(outcome.state_idx, 0) > arrival_cycle(outcome)
+                    if id(outcome) in requested:
+                        again = True
+                        route_request[outcome.state_idx] = max(route_request.get(outcome.state_idx, 0),
+                                                               outcome.commit_cycle)
+                if blocks is not None and blocks[0] > blocks[1]:
+                    case = LANES_CASE
+                elif again:
+                    case = REQUEST_CASE
+                elif excused_until is not None and excused_until > outcome.end_cycle:
+                    case = BEHIND_CASE
+                else:
+                    case = NO_CASE
+                if case in (LANES_CASE, REQUEST_CASE):
+                    excused_until = max(excused_until or 0, outcome.commit_cycle)
+                outcome.case = case
+
+    def reduce(self, outcome, entries, every_channel):
+        """A late decision as a short case: stimulus and load, the bound and
+        the model's decision, and the cycle seen."""
+        end = outcome.end_cycle
+        position = next(index for index, entry in enumerate(entries) if entry is outcome)
+        native = outcome.source < PORT_ETH0
+        source = "CAN bus %d" % outcome.source if native else "Ethernet port %d" % (outcome.source - PORT_ETH0)
+        kind = {"pdu": "CAN frame" if native else "tunnel PDU", "eth": "Ethernet frame"}.get(outcome.kind,
+                                                                                           outcome.kind)
+        stimulus = "%s, %s of %d bytes, %s" % (source, kind, outcome.length,
+                                             "route state %d" % outcome.state_idx
+                                             if outcome.state_idx is not None else "no route")
+        if getattr(outcome, "secured", False):
+            profile = outcome.profile
+            stimulus += ", secured (F = %d, MAC %d bytes, window %d, %d MAC blocks%s)" % (
+                profile.fresh_bits, profile.mac_len, profile.window, outcome.blocks,
+                "" if outcome.key_loaded else ", key not loaded")
+        blocks = getattr(outcome, "frame_blocks", None)
+        if blocks is not None:
+            stimulus += ", frame of %d beat cycles with %d MAC blocks, %d served" % (
+                end - outcome.start_cycle + 1, blocks[0], blocks[1])
+
+        waiting = [other for other in entries[:position] if other.commit_cycle > end]
+        recent = [other for other in entries[:position + 1] if getattr(other, "verified", False)
+                  and end - LOAD_WINDOW < arrival_cycle(other) <= end]
+        elsewhere = sum(1 for others in every_channel.values() if others is not entries
+                        for other in others if getattr(other, "verified", False)
+                        and end - LOAD_WINDOW < arrival_cycle(other) <= end)
+        load = ("%d entries of the channel undecided at its last beat (%d verified PDUs, %d MAC blocks), "
+                "%d verified PDUs of %d MAC blocks in the channel and %d in other channels in the %d cycles up "
+                "to it" % (len(waiting), sum(getattr(other, "verified", False) for other in waiting),
+                           sum(other.blocks for other in waiting if getattr(other, "verified", False)),
+                           len(recent), sum(other.blocks for other in recent), elsewhere, LOAD_WINDOW))
+        if position:
+            ahead = entries[position - 1]
+            load += ", entry ahead (%s from source %d, %s) decided in cycle %d" % (
+                ahead.kind, ahead.source, REASON_NAMES[ahead.reason], ahead.commit_cycle)
+        if getattr(outcome, "verified", False):
+            route = [other for other in entries[:position] if getattr(other, "verified", False)
+                     and other.state_idx == outcome.state_idx][-ROUTE_HISTORY:]
+            load += ", its route's last PDUs ahead (last byte, decided, bytes, outcome): %s" % (
+                ", ".join("%d %d %dB %s" % (arrival_cycle(other), other.commit_cycle, other.length,
+                                             REASON_NAMES[other.reason]) for other in route) or "none")
+            load += ", its own last byte in cycle %d" % arrival_cycle(outcome)
+        return ("stimulus: %s; load: %s; expected: decided within %d cycles, %s; seen: last beat in cycle %d, "
+                "decided in cycle %d, %d cycles" % (stimulus, load, outcome.bound, REASON_NAMES[outcome.reason],
+                                                    end, outcome.commit_cycle, outcome.commit_cycle - end))
 
     def check_latency(self, outcomes):
         """Cycles from the last beat to the commit. Every decision must come
         within 192 cycles, a secured 64-byte CAN PDU's within 160 plus one
         MAC round for each further group of four secured CAN PDUs ending
-        with it. Rejections ahead that delay an entry are counted and
-        reported but add nothing."""
+        with it. Every late decision fails and is counted under its case.
+        Returns the errors and a summary by case."""
         errors = []
         latest = {}
         late = defaultdict(list)
         crowds = self.crowded_can(outcomes)
         starts = [start for start, _ in crowds]
-        ahead = self.rejections_ahead(outcomes)
+        channels = self.channels(outcomes)
+        self.frame_blocks(outcomes)
+        self.classify(channels)
         stretched = 0
         for outcome in outcomes:
             cycle = getattr(outcome, "commit_cycle", None)
@@ -886,33 +1012,38 @@ class MixedBench:
             native = outcome.source < PORT_ETH0
             kind = "%s from %s%s" % (outcome.kind, "CAN" if native else "eth", ", secured" if secured else "")
             latest[kind] = max(latest.get(kind, 0), latency)
-            rejections = ahead.get(id(outcome), 0)
             rounds = 0
             if native and secured:
                 # crowded windows that overlap the bound before this PDU's last beat
                 first = bisect.bisect_left(starts, outcome.end_cycle - CAN_DECISION_CYCLES - CAN_CROWD_WINDOW + 1)
                 rounds = max((groups for start, groups in crowds[first:] if start <= outcome.end_cycle), default=0)
-            outcome.rounds = rounds + rejections
-            stretched += outcome.rounds > 0
-            allowance = MAC_ROUND_CYCLES * rounds + REJECTION_CYCLES * rejections
+            outcome.rounds = rounds
+            stretched += rounds > 0
             if native and secured and outcome.length == CAN_DECISION_LENGTH:
                 group = "secured 64-byte CAN PDUs"
-                outcome.bound = CAN_DECISION_CYCLES + allowance
+                outcome.bound = CAN_DECISION_CYCLES + MAC_ROUND_CYCLES * rounds
                 self.env.cover("secured 64-byte CAN PDU under the decision bound")
             else:
                 group = "tunnel PDUs" if outcome.kind == "pdu" and not native else "other entries"
-                outcome.bound = DECISION_CYCLES + allowance
+                outcome.bound = DECISION_CYCLES + MAC_ROUND_CYCLES * rounds
+            outcome.group = group
             if latency > outcome.bound:
                 late[group].append((latency, outcome))
-        self.env.log.info("%d decisions behind delaying rejections or crowded CAN PDUs", stretched)
+        self.env.log.info("%d decisions behind crowded CAN PDUs", stretched)
         for kind, latency in sorted(latest.items()):
             self.env.log.info("decision latency, %s: at most %d cycles", kind, latency)
+        decided = [outcome for entries in channels.values() for outcome in entries]
+        shared = defaultdict(set)
+        for outcome in decided:
+            if getattr(outcome, "verified", False):
+                shared[outcome.state_idx].add(channel_of(outcome.source))
+        shared = {index: users for index, users in shared.items() if len(users) > 1}
+        if shared:
+            self.env.log.info("secured states verified in several channels: %s", ", ".join(
+                "%d in %s" % (index, sorted(users)) for index, users in sorted(shared.items())))
+        for case in (LANES_CASE, REQUEST_CASE, BEHIND_CASE):
+            self.env.log.info("decisions in case %s: %d", case, sum(outcome.case == case for outcome in decided))
 
-        for latency, outcome in sorted(late["secured 64-byte CAN PDUs"], key=lambda pair: pair[1].end_cycle)[:8]:
-            self.env.log.info("late secured CAN PDU: bus %d, state %s, last beat in cycle %d, %s, %d cycles to "
-                              "commit, bound %d; %s", outcome.source, outcome.state_idx, outcome.end_cycle,
-                              REASON_NAMES[outcome.reason], latency, outcome.bound,
-                              self.route_before(outcomes, outcome))
         frames = defaultdict(list)
         for outcome in outcomes:
             if outcome.kind == "pdu" and outcome.source >= PORT_ETH0:
@@ -928,22 +1059,37 @@ class MixedBench:
                                            REASON_NAMES[pdu.reason], getattr(pdu, "commit_cycle", 0) - pdu.end_cycle,
                                            getattr(pdu, "bound", "-"))
                     for pdu in frames[frame]]
-            self.env.log.info("late tunnel frame: source %d, last beat in cycle %d, PDUs (state, length, outcome, "
-                              "cycles to commit/bound): %s", outcome.source, outcome.end_cycle, "; ".join(pdus))
-        for latency, outcome in sorted(late["other entries"], key=lambda pair: pair[1].end_cycle)[:4]:
-            self.env.log.info("late %s from source %d: last beat in cycle %d, %s, %d cycles to commit, bound %d",
-                              outcome.kind, outcome.source, outcome.end_cycle, REASON_NAMES[outcome.reason],
-                              latency, outcome.bound)
+            self.env.log.info("late tunnel frame: source %d, last beat in cycle %d, %s MAC blocks against %s "
+                              "served, PDUs (state, length, outcome, cycles to commit/bound): %s", outcome.source,
+                              outcome.end_cycle, *getattr(outcome, "frame_blocks", ("-", "-")), "; ".join(pdus))
 
+        every = sorted((pair for pairs in late.values() for pair in pairs), key=lambda pair: pair[1].end_cycle)
+        unexplained = [outcome for _, outcome in every if outcome.case == NO_CASE]
+        for outcome in unexplained[:REDUCED_CASES]:
+            self.env.log.info("late decision in no case: %s",
+                              self.reduce(outcome, channels[channel_of(outcome.source)], channels))
         for group in ("tunnel PDUs", "secured 64-byte CAN PDUs", "other entries"):
             if not late[group]:
                 continue
             latency, outcome = max(late[group], key=lambda pair: pair[0] - pair[1].bound)
             errors.append("%d %s decided after their bound, the worst %d cycles after the last beat against %d "
-                          "(source %d, last beat in cycle %d, %s, %d delaying rejections or CAN groups ahead)"
+                          "(source %d, last beat in cycle %d, %s, case: %s)"
                           % (len(late[group]), group, latency, outcome.bound, outcome.source, outcome.end_cycle,
-                             REASON_NAMES[outcome.reason], outcome.rounds))
-        return errors
+                             REASON_NAMES[outcome.reason], outcome.case))
+
+        cases = []
+        for case in (LANES_CASE, REQUEST_CASE, BEHIND_CASE, NO_CASE):
+            chosen = [(latency, outcome) for latency, outcome in every if outcome.case == case]
+            if chosen:
+                latency, outcome = max(chosen, key=lambda pair: pair[0] - pair[1].bound)
+                groups = defaultdict(int)
+                for _, other in chosen:
+                    groups[other.group] += 1
+                cases.append("%s: %d (%s), worst %d cycles against %d" % (
+                    case, len(chosen), ", ".join("%d %s" % (number, group) for group, number in groups.items()),
+                    latency, outcome.bound))
+        summary = "%d decisions after their bound, by case: %s" % (len(every), "; ".join(cases))
+        return errors, summary
 
     async def unexpected_drops(self):
         """Sources of the drops for buffer full and reorder queue full that
@@ -981,7 +1127,7 @@ class MixedBench:
         outcomes = env.last_board.outcomes
         errors += self.check_release(outcomes, env.last_board)
         errors += self.check_release_timing()
-        late = self.check_latency(outcomes)
+        late, summary = self.check_latency(outcomes)
         # A key dropped for a full reorder queue never commits, which puts
         # every later commit of its source out of step with the model. No
         # queue depth is given to judge such a drop by, so each one fails.
@@ -1015,4 +1161,4 @@ class MixedBench:
             env.log.error(error)
         env.finish(self.errors + errors)
         if late:
-            raise AssertionError("decision bound: %d errors, first: %s" % (len(late), late[0]))
+            raise AssertionError("decision bound: " + summary)
