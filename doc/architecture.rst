@@ -235,6 +235,15 @@ until there is room or its read is answered. One read is open per channel.
 A predecessor committed while the target waits means the route has no
 uncommitted older PDU left, and the committed freshness is read instead.
 
+The oldest marked PDU is found from the marks of two cycles before. It is
+claimed only if it is still marked, has no MAC request open and has not
+been granted. The grant is tested against the head and retire pointers of
+the cycle before, so neither pointer reaches the entry flags in the cycle of
+the claim. A marked entry is not ready for commit in the next cycle, so an
+entry marked two cycles before the claim cannot have been granted in the
+last cycle, and the older test gives the same answer. A replay that moves
+the head back can delay such a pick by one cycle.
+
 The secured PDUs of one route are thus requested as they arrive, at most
 one every two cycles in a channel, and the four lanes of the channel set
 the pace of their MACs.

@@ -55,9 +55,7 @@ module cvy_sta_pred (
   localparam DATA_W = 1 + CELL_IDX_W + LEN_W;
   localparam FIELDS_W = CELL_IDX_W + LEN_W + MAC_LEN_W + FRESH_LEN_W + FRESH_BITS_W + WINDOW_W +
       KEY_IDX_W + DATA_ID_W;
-  localparam GROUP_W = 8;
-  localparam NUM_GROUP = 8;
-  localparam WIDE = GROUP_W * NUM_GROUP;
+  localparam WIDE = 64;
 
   // where a target's reference comes from
   localparam [1:0] REF_READ = 2'd0;
@@ -144,6 +142,7 @@ module cvy_sta_pred (
   reg [DEPTH-1:0] undo_hit;
   reg [DEPTH-1:0] undo_front;
   wire [IDX_W-1:0] stale_idx;
+  wire [DEPTH-1:0] stale_hit;
   wire stale_ready;
 
   // scan ahead of the requests
@@ -227,6 +226,10 @@ module cvy_sta_pred (
   reg stale_found_wrapped_s3;
   reg [ROQ_IDX_W-1:0] stale_wrapped_s3;
   reg [ROQ_IDX_W-1:0] stale_any_s3;
+  wire [ROQ_IDX_W-1:0] wrapped_top_s2;
+  wire [ROQ_IDX_W-1:0] any_top_s2;
+  wire [ROQ_IDX_W-1:0] stale_wrapped_top_s2;
+  wire [ROQ_IDX_W-1:0] stale_any_top_s2;
   wire [IDX_W-1:0] prev_s3;
   wire [IDX_W-1:0] prev_stale_s3;
 
@@ -259,32 +262,6 @@ module cvy_sta_pred (
   reg [PTR_W-1:0] scan_next;
   reg [PTR_W-1:0] walk_next;
   wire unused_entry_bits;
-
-  // highest set bit, eight groups of eight
-  function automatic [ROQ_IDX_W-1:0] highest;
-    input [WIDE-1:0] vec;
-    reg [NUM_GROUP-1:0] any;
-    reg [2:0] low[0:NUM_GROUP-1];
-    reg [2:0] top;
-    integer g;
-    integer b;
-    begin
-      top = 3'd0;
-      for (g = 0; g < NUM_GROUP; g = g + 1) begin
-        any[g] = |vec[g*GROUP_W+:GROUP_W];
-        low[g] = 3'd0;
-        for (b = 0; b < GROUP_W; b = b + 1) begin
-          if (vec[g*GROUP_W+b]) begin
-            low[g] = b[2:0];
-          end
-        end
-        if (any[g]) begin
-          top = g[2:0];
-        end
-      end
-      highest = {top, low[top]};
-    end
-  endfunction
 
   // message pointers and flags written with the messages
   always @(posedge clk or negedge rst_n) begin
@@ -560,6 +537,26 @@ module cvy_sta_pred (
   assign older_wrapped_s2 = older_live_s2 & wrap_s2;
   assign stale_wrapped_s2 = older_stale_s2 & wrap_s2;
 
+  cvy_sta_highest u_pick_wrapped (
+      .vec(older_wrapped_s2),
+      .index(wrapped_top_s2)
+  );
+
+  cvy_sta_highest u_pick_any (
+      .vec(older_live_s2),
+      .index(any_top_s2)
+  );
+
+  cvy_sta_highest u_stale_wrapped (
+      .vec(stale_wrapped_s2),
+      .index(stale_wrapped_top_s2)
+  );
+
+  cvy_sta_highest u_stale_any (
+      .vec(older_stale_s2),
+      .index(stale_any_top_s2)
+  );
+
   always @(posedge clk) begin
     if (free_s3) begin
       front_s3 <= front_s2;
@@ -568,12 +565,12 @@ module cvy_sta_pred (
       route_s3 <= route_s2;
       found_s3 <= |older_live_s2;
       found_wrapped_s3 <= |older_wrapped_s2;
-      pick_wrapped_s3 <= highest(older_wrapped_s2);
-      pick_any_s3 <= highest(older_live_s2);
+      pick_wrapped_s3 <= wrapped_top_s2;
+      pick_any_s3 <= any_top_s2;
       stale_found_s3 <= |older_stale_s2;
       stale_found_wrapped_s3 <= |stale_wrapped_s2;
-      stale_wrapped_s3 <= highest(stale_wrapped_s2);
-      stale_any_s3 <= highest(older_stale_s2);
+      stale_wrapped_s3 <= stale_wrapped_top_s2;
+      stale_any_s3 <= stale_any_top_s2;
     end
   end
 
@@ -752,7 +749,8 @@ module cvy_sta_pred (
       .fail_go(fail_go),
       .fail_idx(fail_idx),
       .stale_ready(stale_ready),
-      .stale_idx(stale_idx)
+      .stale_idx(stale_idx),
+      .stale_hit(stale_hit)
   );
 
   // per-entry strobes of claims and give-backs
@@ -760,7 +758,8 @@ module cvy_sta_pred (
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin
       key_hit[entry] = key_valid && (wr_ptr[IDX_W-1:0] == entry[IDX_W-1:0]);
       cand_hit[entry] = cand_valid && (cand_idx == entry[IDX_W-1:0]);
-      claim_hit[entry] = pick_s0 && (pick_idx_s0 == entry[IDX_W-1:0]);
+      claim_hit[entry] = pick_s0 &&
+          (stale_ready ? stale_hit[entry] : (scan_idx == entry[IDX_W-1:0]));
       undo_hit[entry] = (cancel[1] && (idx_s1 == entry[IDX_W-1:0])) ||
           (cancel[2] && (idx_s2 == entry[IDX_W-1:0])) ||
           (cancel[3] && (idx_s3 == entry[IDX_W-1:0])) ||

@@ -16,7 +16,16 @@ module cvy_sta_pred_chk (
     live,
     wait_flag,
     stale,
-    failed
+    failed,
+    no_bits,
+    head_ptr,
+    retire_ptr,
+    stale_ready,
+    stale_idx,
+    stale_hit,
+    fail_q,
+    fail_idx_q,
+    fail_bits_q
 );
 
   `include "cvy_defs.vh"
@@ -45,8 +54,19 @@ module cvy_sta_pred_chk (
   input wire [DEPTH-1:0] wait_flag;
   input wire [DEPTH-1:0] stale;
   input wire [DEPTH-1:0] failed;
+  input wire [DEPTH-1:0] no_bits;
+  input wire [PTR_W-1:0] head_ptr;
+  input wire [PTR_W-1:0] retire_ptr;
+  input wire stale_ready;
+  input wire [IDX_W-1:0] stale_idx;
+  input wire [DEPTH-1:0] stale_hit;
+  input wire fail_q;
+  input wire [IDX_W-1:0] fail_idx_q;
+  input wire fail_bits_q;
 
   wire [PTR_W-1:0] ahead = scan_ptr - walk_ptr;
+  wire [PTR_W-1:0] granted = head_ptr - retire_ptr;
+  wire [IDX_W-1:0] stale_age = stale_idx - retire_ptr[IDX_W-1:0];
 
   default clocking cb @(posedge clk);
   endclocking
@@ -79,6 +99,27 @@ module cvy_sta_pred_chk (
         "entry %0d chained to entry %0d, which is not live", $sampled(idx_s5), $sampled(prev_s5)
     );
 
+  // The re-prediction pick tests the commit grant as it was a cycle ago. The
+  // entry it claims must still be outside the commit pipeline now.
+  a_pick_ungranted :
+  assert property (stale_ready |-> {{(PTR_W - IDX_W) {1'b0}}, stale_age} >= granted)
+  else
+    $error(
+        "stale entry %0d picked in the commit pipeline, head %0d retire %0d",
+        $sampled(stale_idx),
+        $sampled(head_ptr),
+        $sampled(retire_ptr)
+    );
+
+  a_pick_onehot :
+  assert property (stale_ready |-> stale_hit == {{(DEPTH - 1) {1'b0}}, 1'b1} << stale_idx)
+  else $error("stale pick %0d does not match its vector %h", $sampled(stale_idx), $sampled(stale_hit));
+
+  // the received-bits flag taken with a failed result is still the entry's own
+  a_fail_bits :
+  assert property (fail_q |-> fail_bits_q == no_bits[fail_idx_q])
+  else $error("received-bits flag of failed entry %0d changed", $sampled(fail_idx_q));
+
   // a PDU passed over for its failed MAC is claimed, unmarked and has its result
   a_failed_settled :
   assert property ((failed & (~live | stale | wait_flag)) == '0)
@@ -106,5 +147,14 @@ bind cvy_sta_pred cvy_sta_pred_chk #(
     .live(live),
     .wait_flag(wait_flag),
     .stale(stale),
-    .failed(failed)
+    .failed(failed),
+    .no_bits(no_bits),
+    .head_ptr(head_ptr),
+    .retire_ptr(retire_ptr),
+    .stale_ready(stale_ready),
+    .stale_idx(stale_idx),
+    .stale_hit(stale_hit),
+    .fail_q(u_mark.fail_q),
+    .fail_idx_q(u_mark.fail_idx_q),
+    .fail_bits_q(u_mark.fail_bits_q)
 );

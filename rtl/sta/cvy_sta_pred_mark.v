@@ -20,7 +20,8 @@ module cvy_sta_pred_mark (
     fail_go,
     fail_idx,
     stale_ready,
-    stale_idx
+    stale_idx,
+    stale_hit
 );
 
   `include "cvy_defs.vh"
@@ -29,9 +30,7 @@ module cvy_sta_pred_mark (
 
   localparam IDX_W = $clog2(DEPTH);
   localparam PTR_W = ROQ_IDX_W + 1;
-  localparam GROUP_W = 8;
-  localparam NUM_GROUP = 8;
-  localparam WIDE = GROUP_W * NUM_GROUP;
+  localparam WIDE = 64;
 
   input wire clk;
   input wire rst_n;
@@ -55,6 +54,7 @@ module cvy_sta_pred_mark (
   output wire [IDX_W-1:0] fail_idx;
   output wire stale_ready;
   output wire [IDX_W-1:0] stale_idx;
+  output wire [DEPTH-1:0] stale_hit;
 
   integer entry;
 
@@ -65,50 +65,27 @@ module cvy_sta_pred_mark (
   reg fail_q;
   reg [IDX_W-1:0] fail_idx_q;
   reg [STATE_IDX_W-1:0] fail_route_q;
+  reg fail_bits_q;
+  reg flush_q;
   wire [IDX_W-1:0] retire_idx;
-  wire [IDX_W-1:0] fail_rel;
+  wire fail_wrapped;
+  reg [DEPTH-1:0] younger;
   wire fail_marks;
 
   // oldest stale entry
   wire [PTR_W-1:0] granted;
-  wire [IDX_W-1:0] head_idx;
-  wire head_ahead;
-  wire head_near;
-  wire stale_past_head;
-  wire stale_before_retire;
-  wire stale_ungranted;
+  reg [DEPTH-1:0] open_now;
   reg [WIDE-1:0] eligible_vec;
   reg [WIDE-1:0] stale_wrap;
   wire [WIDE-1:0] eligible_high;
-  reg stale_found;
+  reg [WIDE-1:0] eligible_reversed;
+  reg [WIDE-1:0] high_reversed;
+  wire [ROQ_IDX_W-1:0] high_top;
+  wire [ROQ_IDX_W-1:0] eligible_top;
+  wire [ROQ_IDX_W-1:0] pick_next;
   reg [ROQ_IDX_W-1:0] stale_pick;
+  reg [DEPTH-1:0] pick_vec;
   wire unused_pick_bits;
-
-  // lowest set bit, eight groups of eight
-  function automatic [ROQ_IDX_W-1:0] lowest;
-    input [WIDE-1:0] vec;
-    reg [NUM_GROUP-1:0] any;
-    reg [2:0] low[0:NUM_GROUP-1];
-    reg [2:0] bottom;
-    integer g;
-    integer b;
-    begin
-      bottom = 3'd0;
-      for (g = NUM_GROUP - 1; g >= 0; g = g - 1) begin
-        any[g] = |vec[g*GROUP_W+:GROUP_W];
-        low[g] = 3'd0;
-        for (b = GROUP_W - 1; b >= 0; b = b - 1) begin
-          if (vec[g*GROUP_W+b]) begin
-            low[g] = b[2:0];
-          end
-        end
-        if (any[g]) begin
-          bottom = g[2:0];
-        end
-      end
-      lowest = {bottom, low[bottom]};
-    end
-  endfunction
 
   // A replay makes the younger PDUs of its route stale, whichever older
   // candidate they were predicted from. A failed MAC makes stale only the
@@ -128,30 +105,47 @@ module cvy_sta_pred_mark (
     end
   end
 
+  // Targets in flight may have searched past a marked entry. A failed MAC
+  // with received bits marks none, so it leaves them. The flush has a
+  // register of its own, apart from the marks, because it reaches the claims.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= replay_valid || (result_valid && result_fail && no_bits[result_idx]);
+    end
+  end
+
+  // The flag of received bits is taken with the result. It cannot change
+  // meanwhile, as it is written only when the entry is picked as a front,
+  // before its request.
   always @(posedge clk) begin
     replay_idx_q   <= replay_idx;
     replay_route_q <= replay_route;
     fail_idx_q     <= result_idx;
     fail_route_q   <= result_route;
+    fail_bits_q    <= no_bits[result_idx];
   end
 
-  // Targets in flight may have searched past a marked entry. A failed MAC
-  // with received bits marks none, so it leaves them.
-  assign fail_marks = fail_go && no_bits[fail_idx_q];
-  assign flush = replay_q || (fail_q && no_bits[fail_idx_q]);
+  assign fail_marks = fail_go && fail_bits_q;
+  assign flush = flush_q;
 
   // the result of a stale entry is not used
   assign fail_go  = fail_q && live[fail_idx_q] && !stale[fail_idx_q];
   assign fail_idx = fail_idx_q;
-  assign fail_rel = fail_idx_q - retire_idx;
+
+  // younger than the failed entry, from the retire index around the ring
+  assign fail_wrapped = (fail_idx_q < retire_idx);
 
   always @(*) begin
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+      younger[entry] = fail_wrapped ?
+          ((entry[IDX_W-1:0] > fail_idx_q) && (entry[IDX_W-1:0] < retire_idx)) :
+          ((entry[IDX_W-1:0] > fail_idx_q) || (entry[IDX_W-1:0] < retire_idx));
       mark[entry] = live[entry] && ((replay_q &&
           (route_flat[entry*STATE_IDX_W+:STATE_IDX_W] == replay_route_q) &&
           (entry[IDX_W-1:0] != replay_idx_q)) || (fail_marks && no_bits[entry] &&
-          (route_flat[entry*STATE_IDX_W+:STATE_IDX_W] == fail_route_q) &&
-          ((entry[IDX_W-1:0] - retire_idx) > fail_rel)));
+          (route_flat[entry*STATE_IDX_W+:STATE_IDX_W] == fail_route_q) && younger[entry]));
     end
   end
 
@@ -162,41 +156,62 @@ module cvy_sta_pred_mark (
   // below the retire index have wrapped.
   assign granted = head_ptr - retire_ptr;
 
+  always @(*) begin
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+      open_now[entry] =
+          ({{(PTR_W - IDX_W) {1'b0}}, entry[IDX_W-1:0] - retire_idx} >= granted);
+    end
+  end
+
   always @(posedge clk) begin
     eligible_vec <= {WIDE{1'b0}};
     stale_wrap   <= {WIDE{1'b0}};
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin
-      eligible_vec[entry] <= stale[entry] &&
-          ({{(PTR_W - IDX_W) {1'b0}}, entry[IDX_W-1:0] - retire_idx} >= granted);
-      stale_wrap[entry] <= (entry < retire_idx);
+      eligible_vec[entry] <= stale[entry] && open_now[entry];
+      stale_wrap[entry]   <= (entry < retire_idx);
     end
   end
 
+  // lowest set bit, as the highest of the reversed vector
   assign eligible_high = eligible_vec & ~stale_wrap;
 
+  always @(*) begin
+    for (entry = 0; entry < WIDE; entry = entry + 1) begin
+      eligible_reversed[WIDE-1-entry] = eligible_vec[entry];
+      high_reversed[WIDE-1-entry] = eligible_high[entry];
+    end
+  end
+
+  cvy_sta_highest u_high_top (
+      .vec(high_reversed),
+      .index(high_top)
+  );
+
+  cvy_sta_highest u_eligible_top (
+      .vec(eligible_reversed),
+      .index(eligible_top)
+  );
+
+  assign pick_next = ~((|eligible_high) ? high_top : eligible_top);
+
+  // The pick is also kept as a one-hot vector, which is cleared where the
+  // entry is granted. The grant is tested a cycle early to keep the head
+  // pointer off the claim. An entry stale two cycles ago cannot have been
+  // granted in the last cycle, because a waiting entry is never ready a
+  // cycle later, and a head moved back by a replay only delays the pick.
   always @(posedge clk) begin
-    stale_found <= |eligible_vec;
-    stale_pick  <= (|eligible_high) ? lowest(eligible_high) : lowest(eligible_vec);
+    stale_pick <= pick_next;
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+      pick_vec[entry] <= (|eligible_vec) && (pick_next[IDX_W-1:0] == entry[IDX_W-1:0]) &&
+          open_now[entry];
+    end
   end
 
   // The pick is two cycles old, so its flags are checked again. An entry
   // granted in the cycle it turned stale is in the commit pipeline by now.
+  assign stale_hit = pick_vec & stale & ~wait_flag;
+  assign stale_ready = |stale_hit;
   assign stale_idx = stale_pick[IDX_W-1:0];
-  assign stale_ready = stale_found && stale[stale_idx] && !wait_flag[stale_idx] && stale_ungranted;
-
-  // Same test as for the eligible entries, built from index compares
-  // because a subtract from the head pointer does not fit in the cycle. With
-  // the head a whole queue ahead every entry is granted. Otherwise the
-  // ungranted entries run from the head up to the retire index, around the
-  // ring.
-  assign head_idx = head_ptr[IDX_W-1:0];
-  assign head_ahead = (head_idx >= retire_idx);
-  assign head_near = head_ahead ? (head_ptr[PTR_W-1:IDX_W] == retire_ptr[PTR_W-1:IDX_W]) :
-      (head_ptr[PTR_W-1:IDX_W] == retire_ptr[PTR_W-1:IDX_W] + 1'b1);
-  assign stale_past_head = (stale_idx >= head_idx);
-  assign stale_before_retire = (stale_idx < retire_idx);
-  assign stale_ungranted = head_near && (head_ahead ? (stale_past_head || stale_before_retire) :
-      (stale_past_head && stale_before_retire));
 
   // the pick comes in at the widest queue's width
   assign unused_pick_bits = ^stale_pick;

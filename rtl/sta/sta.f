@@ -1,4 +1,5 @@
 rtl/sta/cvy_sta_rr.v
+rtl/sta/cvy_sta_highest.v
 rtl/sta/cvy_sta_roq.v
 rtl/sta/cvy_sta_lkreq.v
 rtl/sta/cvy_sta_sum.v
