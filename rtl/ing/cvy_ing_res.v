@@ -107,7 +107,11 @@ module cvy_ing_res (
   assign wr_sel = wr_held ? wr_held_sel : wr_pick;
   assign ing_cell_wr_valid = (wr_sel & wr_req) != {NUM_CHAN{1'b0}};
   assign wr_fire = ing_cell_wr_valid && ing_cell_wr_ready;
-  assign wr_done = wr_fire ? wr_sel : {NUM_CHAN{1'b0}};
+
+  // A channel's write is done by its own select and request, without the
+  // OR over all channels behind wr_fire. The select holds one channel at
+  // most.
+  assign wr_done = ing_cell_wr_ready ? (wr_sel & wr_req) : {NUM_CHAN{1'b0}};
 
   always @(*) begin
     ing_cell_wr_cell = {CELL_IDX_W{1'b0}};

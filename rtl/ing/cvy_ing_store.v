@@ -152,6 +152,7 @@ module cvy_ing_store (
   reg frame_entry;
 
   wire spec_pending;
+  wire key_ready;
   wire key_now;
   wire key_wait;
   wire keyed_now;
@@ -162,6 +163,7 @@ module cvy_ing_store (
   wire [2:0] flags_info;
   wire [31:0] stamp32_info;
   wire close_ok;
+  wire head_close_ok;
   wire drop_case;
   reg [NUM_PHASE:0] need;
   wire [NUM_PHASE:0] open_need;
@@ -169,20 +171,28 @@ module cvy_ing_store (
   wire [NUM_PHASE:0] first;
   wire later;
   wire any_open;
+  wire pop_phase;
+  wire write_phase;
   wire work;
   wire has_cells;
   wire spec_done;
   wire close_done;
   wire end_drop;
   wire end_done;
+  wire spec_step;
+  wire close_step;
+  wire end_step;
   wire step_done;
   wire done;
+  wire idle_pop;
+  wire last_step;
   wire end_merge;
   integer p;
   integer q;
 
   assign spec_pending = rec_spec_abort && phase_from[PH_SPEC];
-  assign key_now = head_valid && rec_key_valid && !key_done && !spec_pending && !end_block;
+  assign key_ready = head_valid && rec_key_valid && !key_done && !end_block;
+  assign key_now = key_ready && !spec_pending;
   assign key_wait = head_valid && rec_key_valid && !key_done && !spec_pending && end_block;
 
   // The phases are chosen as if a key had room, which keeps the late room
@@ -207,8 +217,16 @@ module cvy_ing_store (
   assign key = rec_key;
   assign key_stamp = rec_key_stamp;
 
-  assign close_ok = keyed_now && entry_now && !dead && (rec_close_reason == RSN_NONE);
-  assign drop_case = !(keyed_now && entry_now);
+  // An entry is only ever made together with its key, so entry_now alone
+  // stands for keyed_now && entry_now.
+  assign close_ok = entry_now && !dead && (rec_close_reason == RSN_NONE);
+  assign drop_case = !entry_now;
+
+  // The head pop phase reads the key without the pending speculative abort,
+  // which keeps the phase register out of its own select. While that abort
+  // is pending it is the current phase and the close is still ahead, so the
+  // head need changes neither the phase nor later.
+  assign head_close_ok = (entry || key_ready) && !dead && (rec_close_reason == RSN_NONE);
 
   always @(*) begin
     need[PH_SPEC]  = rec_spec_abort;
@@ -216,7 +234,7 @@ module cvy_ing_store (
     need[PH_NEXT]  = rec_cell_valid && !dead && !rec_cell_last && !next_ok;
     need[PH_WRITE] = rec_cell_valid && !dead;
     need[PH_TAIL]  = rec_tail_valid && !dead;
-    need[PH_HEAD]  = rec_close_valid && close_ok && !head_ok;
+    need[PH_HEAD]  = rec_close_valid && head_close_ok && !head_ok;
     need[PH_CLOSE] = rec_close_valid;
     need[PH_END]   = rec_end_valid;
     need[PH_DONE]  = 1'b0;
@@ -229,6 +247,13 @@ module cvy_ing_store (
   assign first = open_need & ~below;
   assign later = |(open_need & ~first);
   assign any_open = |open_need;
+
+  // The requests are decoded from the open phases rather than from first,
+  // which keeps the priority chain ahead of the arbiters short.
+  assign pop_phase = !open_need[PH_SPEC] && (open_need[PH_CUR] || open_need[PH_NEXT] ||
+      (open_need[PH_HEAD] && !open_need[PH_WRITE] && !open_need[PH_TAIL]));
+  assign write_phase = !open_need[PH_SPEC] && !open_need[PH_CUR] && !open_need[PH_NEXT] &&
+      (open_need[PH_WRITE] || open_need[PH_TAIL]);
 
   always @(*) begin
     for (p = 0; p <= NUM_PHASE; p = p + 1) begin
@@ -247,19 +272,28 @@ module cvy_ing_store (
       (close_ok ? desc_grant : has_cells ? abort_grant : (!drop_case || drop_ready));
   assign end_drop = !frame_entry_now && rec_end_drop;
   assign end_done = !key_now && (!end_drop || drop_ready);
-  assign end_merge = work && first[PH_CLOSE] && close_done && rec_end_valid &&
-      (frame_entry_now || !rec_end_drop);
+  assign spec_step = work && first[PH_SPEC] && spec_done;
+  assign close_step = work && first[PH_CLOSE] && close_done;
+  assign end_step = work && first[PH_END] && end_done;
+  assign end_merge = close_step && rec_end_valid && (frame_entry_now || !rec_end_drop);
 
-  // A grant or a write comes only with its own request. A pop phase is never
-  // the last of a record, so the late pop grant reaches no head pop.
-  assign step_done = wr_done ||
-      (work && ((first[PH_SPEC] && spec_done) || (first[PH_CLOSE] && close_done) ||
-                (first[PH_END] && end_done)));
+  // A grant or a write comes only with its own request, so only the phase
+  // register waits for the grants. A pop phase is never the last of a
+  // record, so the late pop grant reaches no head pop.
+  assign step_done = wr_done || spec_step || close_step || end_step;
   assign done = step_done || pop_grant || pop_empty;
 
+  // A record is popped when nothing is left of it, or with done when the
+  // current phase is its last. No pop phase is ever the last, so done stands
+  // for step_done there, and the phase register waits for done and not for
+  // head_pop, which also drives the queue.
+  assign idle_pop = work && !any_open;
+  assign last_step = work && (!later ||
+      (first[PH_CLOSE] && rec_end_valid && (frame_entry_now || !rec_end_drop)));
+
   always @(*) begin
-    pop_req = work && (first[PH_CUR] || first[PH_NEXT] || first[PH_HEAD]);
-    wr_req = work && (first[PH_WRITE] || first[PH_TAIL]);
+    pop_req = work && pop_phase;
+    wr_req = work && write_phase;
     wr_cell = cur_cell;
     wr_data = first[PH_TAIL] ? {{(CELL_W - BEAT_W) {1'b0}}, rec_tail_data} : rec_cell_data;
     wr_next = first[PH_TAIL] ? cur_cell : next_cell;
@@ -276,7 +310,7 @@ module cvy_ing_store (
       drop_reason = (rec_close_reason != RSN_NONE) ? rec_close_reason : RSN_ROQ_FULL;
       drop_source = keyed_now ? key_info[KEY_SRC_LSB+:PORT_W] : source;
     end
-    head_pop = work && (!any_open || (step_done && (!later || end_merge)));
+    head_pop = idle_pop || (done && last_step);
   end
 
   // descriptor of the stored chain
@@ -305,8 +339,8 @@ module cvy_ing_store (
   wire chain_reset;
   wire end_now;
 
-  assign chain_reset = done && (first[PH_SPEC] || first[PH_CLOSE]);
-  assign end_now = (done && first[PH_END]) || end_merge;
+  assign chain_reset = spec_step || close_step;
+  assign end_now = end_step || end_merge;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -342,15 +376,14 @@ module cvy_ing_store (
 
       // record progress
       if (head_pop) begin
+        key_done <= 1'b0;
+      end else if (key_now) begin
+        key_done <= 1'b1;
+      end
+      if (idle_pop) begin
         phase_from <= {(NUM_PHASE + 1) {1'b1}};
-        key_done   <= 1'b0;
-      end else begin
-        if (key_now) begin
-          key_done <= 1'b1;
-        end
-        if (done) begin
-          phase_from <= below;
-        end
+      end else if (done) begin
+        phase_from <= last_step ? {(NUM_PHASE + 1) {1'b1}} : below;
       end
 
       // key
@@ -398,7 +431,7 @@ module cvy_ing_store (
 
       // close. The message fields follow every record with a close, so only
       // pdu_valid hangs on the phase and its grant.
-      if (done && first[PH_CLOSE] && (close_ok || !drop_case)) begin
+      if (close_step && (close_ok || !drop_case)) begin
         pdu_valid <= 1'b1;
       end
       if (head_valid && rec_close_valid) begin

@@ -1,2 +1,4 @@
 rtl/ing/cvy_ing_chk.sv
 rtl/ing/cvy_ing_fifo_chk.sv
+rtl/ing/cvy_ing_store_chk.sv
+rtl/ing/cvy_ing_res_chk.sv
