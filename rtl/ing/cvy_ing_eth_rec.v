@@ -169,6 +169,7 @@ module cvy_ing_eth_rec (
   reg pdu_close_s7;
   reg pdu_trunc_s7;
   reg eth_cell_s7;
+  reg eth_cell_sel_s7;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -374,7 +375,7 @@ module cvy_ing_eth_rec (
     rec_key_stamp32 = pdu_key_valid_s7 ? pdu_stamp_s7 : start_stamp[31:0];
     rec_cell_valid = 1'b0;
     rec_cell_last = 1'b0;
-    rec_cell_data = want_eth_cell ? (eth_cell & eth_mask) :
+    rec_cell_data = eth_cell_sel_s7 ? (eth_cell & eth_mask) :
         (pdu_cell0_full_s7 || pdu_cell0_last_s7) ? (pdu_cell0 & pdu_mask0) : (pdu_cell1 & pdu_mask1);
     rec_tail_valid = 1'b0;
     rec_tail_data = pdu_word[CELL_WORDS] & pdu_mask1[BEAT_W-1:0];
@@ -413,6 +414,16 @@ module cvy_ing_eth_rec (
       rec_valid = rec_end_valid;
       shed_drop = pdu_key_valid_s7 ||
           (want_end && !keyed_now && (tun_active_s7 ? !tun_tried_s7 : !closed_now));
+    end
+  end
+
+  // The cell data select has a copy of eth_cell_s7 of its own, which keeps
+  // its wide load off the record valid and the queue count behind it.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eth_cell_sel_s7 <= 1'b0;
+    end else begin
+      eth_cell_sel_s7 <= beat_valid_s6 && eth_store && ((beat_index_s6[1:0] == 2'd3) || beat_last_s6);
     end
   end
 

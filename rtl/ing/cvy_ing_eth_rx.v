@@ -93,8 +93,11 @@ module cvy_ing_eth_rx (
     end
   end
 
+  // The beat registers load in every cycle the port is ready and not only
+  // on an accepted beat, which keeps the late rx_tvalid off their enables.
+  // Every reader takes them only with beat_valid_s1.
   always @(posedge clk) begin
-    if (accept) begin
+    if (ready) begin
       beat_data_s1  <= rx_tdata;
       beat_last_s1  <= rx_tlast;
       beat_user_s1  <= rx_tuser;
