@@ -785,7 +785,11 @@ only for PDUs of at most 64 bytes (two cells), which covers every CAN PDU.
 A replay is an ordinary request on the same handle with the replay bit
 set, so the PDU's cells must stay allocated until its last result. Requests
 of one channel take lanes in arrival order, but their results can return in
-another order and are matched by tag.
+another order and are matched by tag. A request takes the free lane of its
+channel whose turn comes first once the request's first cell can be in,
+which is 10 cycles after the request when the buffer answers within 6
+cycles. A first cell that comes later can miss that turn and wait for the
+lane's next one.
 
 .. list-table:: Result to ``cvy_sta``, one per request, at most one per cycle
    :header-rows: 1
@@ -857,15 +861,18 @@ MAC, when the lane's reference is known by then. A lane whose last cell
 comes first keeps its four freshness bytes and is started once its
 reference is in, in a cycle without a cell response, and so is a PDU that
 reads no cell, with ``mac_cand_use`` low and ``mac_cand_fresh`` zero. The
-lane stores the value and the window check with it. Once all cells of the
-PDU are in and its candidate has started, the lane issues the blocks that
-hold only data ID and payload. The first block that holds freshness bytes
-waits for the candidate, which comes at most 7 cycles after the start and
-thus before the lane's next turn. A lane therefore does not skip a turn
-within a PDU, and the result follows the candidate by at least one block
-pass. A PDU that reads no cell takes its result slot only after its
-candidate. The reference reported with the result is the one the lane
-used.
+lane stores the value and the window check with it. A block that holds
+only data ID and payload is issued as soon as the cell it reads is in, so
+the first two blocks of a two-cell PDU do not wait for the second cell, and
+those of a chained request do not wait for the reference. The first block
+that holds freshness bytes and every block after it wait for the
+candidate, which comes only after every cell. When a lane cannot issue in
+the turn in which its previous block returns, because its next block is
+not ready or a key load took the slot, the returned value is parked (one
+block per lane) and added to the lane's next block. The result follows the
+candidate by at least one block pass. A PDU that reads no cell takes its
+result slot only after its candidate. The reference reported with the
+result is the one the lane used.
 
 The MAC unit reads cells through a read port of its own.
 
@@ -966,8 +973,10 @@ when it takes a request, so a request accepted in the cycle of
 ``mac_key_done`` or later uses the new key, and one accepted earlier uses
 the old key throughout.
 
-With a read latency of 6 cycles and an idle unit, a 64-byte PDU (four or
-five blocks) on the CAN channel takes 108 to 147 cycles from request to
-result, depending on the calendar phase and the profile. With 64-byte PDUs
-queued on all five channels and a read latency of 4 to 10 cycles, each
-channel sustains about 0.15 blocks per cycle.
+The result leaves the unit in the cycle after the last block comes out of
+the cipher. With a read latency of 6 cycles and an idle unit, a 64-byte
+PDU on the CAN channel takes 97 to 101 cycles from request to result when
+its message is four blocks long, and 117 to 121 cycles when it is five
+blocks long, depending on the calendar phase. With 64-byte PDUs queued on
+all five channels and a read latency of 4 to 10 cycles, each channel
+sustains about 0.18 blocks per cycle.

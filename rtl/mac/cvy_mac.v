@@ -65,6 +65,8 @@ module cvy_mac (
   localparam RES_W = TAG_W + 1 + REASON_W + MAC_LEN_W + BLOCK_W + 2 * FRESH_W + 1;
   localparam INFO_W = TAG_W + 1 + REASON_W + DATA_ID_W + 2 * POS_W + MAC_LEN_W + 1;
   localparam CALENDAR_LEAD = 7;
+  localparam READ_LATENCY = 6;
+  localparam CELL_LEAD = READ_LATENCY + 4;
 
   input wire clk;
   input wire rst_n;
@@ -137,10 +139,13 @@ module cvy_mac (
   reg [ROQ_IDX_W-1:0] lane_entry[0:NUM_LANE-1];
   wire [LANE_SPAN-1:0] lane_two_cells_span;
 
-  // request: lowest free lane of the channel
-  wire [CHAN_SPAN*LANES_PER_CHAN-1:0] chan_free;
-  wire [LANES_PER_CHAN-1:0] req_free;
-  wire [1:0] req_pick;
+  // request: the free lane of the channel whose turn comes first once the
+  // first cell can be in
+  wire [NUM_CHAN*LANES_PER_CHAN-1:0] chan_free;
+  wire [NUM_LANE-1:0] lane_pick;
+  wire [NUM_LANE-1:0] req_onehot;
+  wire [LANE_W-1:0] chan_lane[0:CHAN_SPAN-1];
+  reg [LANE_W-1:0] turn_ahead;
   wire [LANE_W-1:0] req_lane;
   wire req_accept;
 
@@ -152,11 +157,61 @@ module cvy_mac (
     end
   endgenerate
 
-  assign chan_free[CHAN_SPAN*LANES_PER_CHAN-1:NUM_CHAN*LANES_PER_CHAN] = {((CHAN_SPAN - NUM_CHAN) * LANES_PER_CHAN) {1'b0}};
-  assign req_free = chan_free[sta_mac_req_chan*LANES_PER_CHAN+:LANES_PER_CHAN];
-  assign req_pick = req_free[0] ? 2'd0 : req_free[1] ? 2'd1 : req_free[2] ? 2'd2 : 2'd3;
-  assign req_lane = {2'b00, sta_mac_req_chan} + {req_pick, 2'b00} + {3'b000, req_pick};
-  assign req_accept = sta_mac_req_valid & |req_free;
+  // lane at s1 when the first cell of a request taken now can be in, if
+  // the buffer answers within READ_LATENCY cycles
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_ahead <= (CALENDAR_LEAD + CELL_LEAD) % NUM_LANE;
+    end else if (turn_ahead == NUM_LANE - 1) begin
+      turn_ahead <= {LANE_W{1'b0}};
+    end else begin
+      turn_ahead <= turn_ahead + 1'b1;
+    end
+  end
+
+  // The choice is made from registers alone for every channel, so the
+  // request's channel only selects it.
+  generate
+    for (l = 0; l < NUM_CHAN; l = l + 1) begin : g_pick
+      wire [LANES_PER_CHAN-1:0] free;
+      wire [1:0] first;
+      wire [2*LANES_PER_CHAN-1:0] free_twice;
+      wire [LANES_PER_CHAN-2:0] rotated;
+      wire [1:0] step;
+      wire [1:0] pick;
+      localparam [LANE_W-1:0] BASE = l;
+      genvar j;
+
+      assign free = chan_free[l*LANES_PER_CHAN+:LANES_PER_CHAN];
+      assign first = {1'b0, turn_ahead > l} + {1'b0, turn_ahead > l + 5} + {1'b0, turn_ahead > l + 10} +
+          {1'b0, turn_ahead > l + 15};
+      assign free_twice = {free, free};
+      assign rotated = free_twice[{1'b0, first}+:LANES_PER_CHAN-1];
+      assign step = rotated[0] ? 2'd0 : rotated[1] ? 2'd1 : rotated[2] ? 2'd2 : 2'd3;
+      assign pick = first + step;
+
+      for (j = 0; j < LANES_PER_CHAN; j = j + 1) begin : g_lane
+        assign lane_pick[l+5*j] = free[j] & (pick == j);
+      end
+
+      assign chan_lane[l] = BASE + {1'b0, pick, 2'b00} + {3'b000, pick};
+    end
+
+    for (l = NUM_CHAN; l < CHAN_SPAN; l = l + 1) begin : g_pick_pad
+      assign chan_lane[l] = {LANE_W{1'b0}};
+    end
+  endgenerate
+
+  generate
+    for (l = 0; l < NUM_LANE; l = l + 1) begin : g_req_lane
+      localparam integer LANE_CHAN_NUM = l % NUM_CHAN;
+      localparam [CHAN_W-1:0] LANE_CHAN = LANE_CHAN_NUM[CHAN_W-1:0];
+      assign req_onehot[l] = sta_mac_req_valid & lane_pick[l] & (sta_mac_req_chan == LANE_CHAN);
+    end
+  endgenerate
+
+  assign req_lane = chan_lane[sta_mac_req_chan];
+  assign req_accept = |req_onehot;
 
   // a1: lengths against the profile, key read
   reg alloc_a1;
@@ -236,17 +291,18 @@ module cvy_mac (
   wire [LEN_W-1:0] trailer_a1;
   wire [POS_W-1:0] payload_a1;
   wire short_a1;
+  wire fetch_a1;
 
   assign trailer_a1 = {{(LEN_W - MAC_LEN_W) {1'b0}}, mac_len_a1} + {{(LEN_W - FRESH_LEN_W) {1'b0}}, fresh_len_a1};
   assign payload_a1 = len_a1[POS_W-1:0] - trailer_a1[POS_W-1:0];
   assign short_a1 = (len_a1 < trailer_a1);
+  assign fetch_a1 = alloc_a1 & ~short_a1 & key_loaded[key_idx_a1];
 
   // a2: lane record written, first cell requested
   reg alloc_a2;
   reg [LANE_W-1:0] lane_a2;
   reg [TAG_W-1:0] tag_a2;
   reg replay_a2;
-  reg [CELL_IDX_W-1:0] handle_a2;
   reg [REASON_W-1:0] reason_a2;
   reg two_cells_a2;
   reg [POS_W-1:0] payload_a2;
@@ -272,7 +328,6 @@ module cvy_mac (
     lane_a2       <= lane_a1;
     tag_a2        <= tag_a1;
     replay_a2     <= replay_a1;
-    handle_a2     <= handle_a1;
     two_cells_a2  <= (len_a1 > CELL_BYTES);
     payload_a2    <= payload_a1;
     mac_pos_a2    <= payload_a1 + {{(POS_W - FRESH_LEN_W) {1'b0}}, fresh_len_a1};
@@ -374,14 +429,13 @@ module cvy_mac (
   wire [FRESH_W-1:0] fresh_s6;
   wire [FRESH_W-1:0] ref_s6;
   wire window_ok_s6;
-  wire [NUM_LANE-1:0] lane_wait;
 
   cvy_mac_fetch u_fetch (
       .clk(clk),
       .rst_n(rst_n),
-      .first_valid(alloc_a2 & ~error_a2),
-      .first_cell(handle_a2),
-      .first_lane(lane_a2),
+      .first_valid(fetch_a1),
+      .first_cell(handle_a1),
+      .first_lane(lane_a1),
       .lane_two_cells(lane_two_cells_span),
       .rd_lane_s1(lane_s1),
       .cell0_s2(cell0_s2),
@@ -422,7 +476,6 @@ module cvy_mac (
       .arrive_data(arrive_data),
       .take_valid(cand_take_valid),
       .take_lane(cand_take_lane),
-      .lane_wait(lane_wait),
       .rd_lane_s5(fresh_rd_lane_s5),
       .fresh_s6(fresh_s6),
       .ref_s6(ref_s6),
@@ -477,13 +530,11 @@ module cvy_mac (
   generate
     for (l = 0; l < LANE_SPAN; l = l + 1) begin : g_lane_span
       if (l < NUM_LANE) begin : g_lane
-        // Blocks before the freshness bytes go once every cell is in and the
-        // candidate has started. The candidate then follows within seven
-        // cycles, ahead of the lane's next turn, which must never be skipped
-        // because the chain value returns only in the lane's own slot.
-        assign lane_ready[l] = lane_busy[l] & lane_setup[l] &
-            (lane_cand[l] | (lane_plain[l] & ~lane_wait[l])) &
-            (lane_error[l] | (lane_cell0[l] & (lane_cell1[l] | ~lane_two_cells[l])));
+        // Blocks before the freshness bytes go as soon as the cell they read
+        // is in, the first two of a PDU without its second cell. The others
+        // wait for the candidate, which comes only after every cell.
+        assign lane_ready[l] = lane_busy[l] & lane_setup[l] & (lane_cand[l] | (lane_plain[l] & lane_cell0[l] &
+            (lane_cell1[l] | ~lane_two_cells[l] | (lane_block[l] < 3'd2))));
         assign lane_error_span[l] = lane_error[l];
         assign lane_two_cells_span[l] = lane_two_cells[l];
         assign lane_block_span[l*BLK_IDX_W+:BLK_IDX_W] = lane_block[l];
@@ -606,6 +657,7 @@ module cvy_mac (
   wire res_wr_en;
   wire [LANE_W-1:0] res_wr_lane;
   wire [RES_W-1:0] res_wr_data;
+  wire [LANE_W-1:0] res_rd_lane;
 
   assign {
     info_tag_s2,
@@ -641,6 +693,7 @@ module cvy_mac (
       .key_rd_lane_s6(key_rd_lane_s6),
       .lane_key_s7(lane_key_s7),
       .load_key(key_value),
+      .chain_valid(aes_out_valid & ~aes_out_tag[LANE_W] & ~aes_out_tag[LANE_W+1]),
       .chain_block(aes_out_block),
       .aes_in_valid(aes_in_valid),
       .aes_in_state(aes_in_state),
@@ -648,7 +701,8 @@ module cvy_mac (
       .aes_in_tag(aes_in_tag),
       .res_wr_en(res_wr_en),
       .res_wr_lane(res_wr_lane),
-      .res_wr_data(res_wr_data)
+      .res_wr_data(res_wr_data),
+      .res_rd_lane(res_rd_lane)
   );
 
   cvy_mac_aes #(
@@ -714,6 +768,7 @@ module cvy_mac (
       .res_wr_en(res_wr_en),
       .res_wr_lane(res_wr_lane),
       .res_wr_data(res_wr_data),
+      .res_rd_lane(res_rd_lane),
       .mac_res_valid(mac_res_valid),
       .mac_res_chan(mac_res_chan),
       .mac_res_tag(mac_res_tag),

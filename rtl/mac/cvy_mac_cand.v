@@ -19,7 +19,6 @@ module cvy_mac_cand (
     arrive_data,
     take_valid,
     take_lane,
-    lane_wait,
     rd_lane_s5,
     fresh_s6,
     ref_s6,
@@ -61,7 +60,6 @@ module cvy_mac_cand (
   input wire [CELL_W-1:0] arrive_data;
   output wire take_valid;
   output wire [LANE_W-1:0] take_lane;
-  output wire [NUM_LANE-1:0] lane_wait;
   input wire [LANE_W-1:0] rd_lane_s5;
   output wire [FRESH_W-1:0] fresh_s6;
   output wire [FRESH_W-1:0] ref_s6;
@@ -102,8 +100,6 @@ module cvy_mac_cand (
   wire source_now;
   wire source_known;
   wire [FRESH_W-1:0] source_value;
-
-  assign lane_wait = ref_wait | held;
 
   // c0: lane of a cell response, or else the lowest held lane with its
   // reference, which includes every lane that reads no cell

@@ -7,6 +7,7 @@ module cvy_mac_check (
     res_wr_en,
     res_wr_lane,
     res_wr_data,
+    res_rd_lane,
     mac_res_valid,
     mac_res_chan,
     mac_res_tag,
@@ -33,6 +34,7 @@ module cvy_mac_check (
   input wire res_wr_en;
   input wire [LANE_W-1:0] res_wr_lane;
   input wire [RES_W-1:0] res_wr_data;
+  input wire [LANE_W-1:0] res_rd_lane;
   output reg mac_res_valid;
   output reg [CHAN_W-1:0] mac_res_chan;
   output reg [TAG_W-1:0] mac_res_tag;
@@ -55,117 +57,69 @@ module cvy_mac_check (
     end
   endfunction
 
-  // t1: tag of the last block, result record of its lane
-  wire finish;
-  wire [RES_W-1:0] record_t2;
-  reg valid_t2;
-  reg [LANE_W-1:0] lane_t2;
-  reg [BLOCK_W-1:0] mac_t2;
-
-  assign finish = aes_out_valid & aes_out_tag[LANE_W] & ~aes_out_tag[LANE_W+1];
+  // t0: result record of the lane whose block comes out next
+  wire [RES_W-1:0] record_t1;
 
   cvy_ram_tp #(
       .DEPTH(NUM_LANE),
       .WIDTH(RES_W)
   ) u_record (
       .clk(clk),
-      .rd_en(finish),
-      .rd_addr(aes_out_tag[LANE_W-1:0]),
-      .rd_data(record_t2),
+      .rd_en(1'b1),
+      .rd_addr(res_rd_lane),
+      .rd_data(record_t1),
       .wr_en(res_wr_en),
       .wr_addr(res_wr_lane),
       .wr_data(res_wr_data)
   );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_t2 <= 1'b0;
-    end else begin
-      valid_t2 <= finish;
-    end
-  end
+  // t1: masked difference over all 16 bytes, verdict
+  wire finish;
+  wire [TAG_W-1:0] tag_t1;
+  wire replay_t1;
+  wire [REASON_W-1:0] reason_t1;
+  wire [MAC_LEN_W-1:0] mac_len_t1;
+  wire [BLOCK_W-1:0] received_t1;
+  wire [FRESH_W-1:0] fresh_t1;
+  wire [FRESH_W-1:0] ref_t1;
+  wire window_ok_t1;
+  wire [BLOCK_W-1:0] mismatch_t1;
+  wire pass_t1;
 
-  always @(posedge clk) begin
-    lane_t2 <= aes_out_tag[LANE_W-1:0];
-    mac_t2  <= aes_out_block;
-  end
-
-  // t2: masked difference over all 16 bytes
-  wire [TAG_W-1:0] tag_t2;
-  wire replay_t2;
-  wire [REASON_W-1:0] reason_t2;
-  wire [MAC_LEN_W-1:0] mac_len_t2;
-  wire [BLOCK_W-1:0] received_t2;
-  wire [FRESH_W-1:0] fresh_t2;
-  wire [FRESH_W-1:0] ref_t2;
-  wire window_ok_t2;
-  wire [BLOCK_W-1:0] mismatch_t2;
-
-  assign {tag_t2, replay_t2, reason_t2, mac_len_t2, received_t2, fresh_t2, ref_t2, window_ok_t2} = record_t2;
+  assign finish = aes_out_valid & aes_out_tag[LANE_W] & ~aes_out_tag[LANE_W+1];
+  assign {tag_t1, replay_t1, reason_t1, mac_len_t1, received_t1, fresh_t1, ref_t1, window_ok_t1} = record_t1;
 
   genvar b;
 
   generate
     for (b = 0; b < 16; b = b + 1) begin : g_compare
-      assign mismatch_t2[8*b+:8] = (mac_t2[BLOCK_W-1-8*b-:8] ^ received_t2[8*b+:8]) &
-          {8{(b < mac_len_t2)}};
+      assign mismatch_t1[8*b+:8] = (aes_out_block[BLOCK_W-1-8*b-:8] ^ received_t1[8*b+:8]) &
+          {8{(b < mac_len_t1)}};
     end
   endgenerate
 
-  reg valid_t3;
-  reg [LANE_W-1:0] lane_t3;
-  reg [BLOCK_W-1:0] mismatch_t3;
-  reg [TAG_W-1:0] tag_t3;
-  reg replay_t3;
-  reg [REASON_W-1:0] reason_t3;
-  reg [FRESH_W-1:0] fresh_t3;
-  reg [FRESH_W-1:0] ref_t3;
-  reg window_ok_t3;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_t3 <= 1'b0;
-    end else begin
-      valid_t3 <= valid_t2;
-    end
-  end
-
-  always @(posedge clk) begin
-    lane_t3      <= lane_t2;
-    mismatch_t3  <= mismatch_t2;
-    tag_t3       <= tag_t2;
-    replay_t3    <= replay_t2;
-    reason_t3    <= reason_t2;
-    fresh_t3     <= fresh_t2;
-    ref_t3       <= ref_t2;
-    window_ok_t3 <= window_ok_t2;
-  end
-
-  // t3: verdict
-  wire pass_t3;
-
-  assign pass_t3 = ~|mismatch_t3;
+  assign pass_t1 = ~|mismatch_t1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mac_res_valid <= 1'b0;
     end else begin
-      mac_res_valid <= valid_t3;
+      mac_res_valid <= finish;
     end
   end
 
   always @(posedge clk) begin
-    mac_res_chan   <= lane_chan(lane_t3);
-    mac_res_tag    <= tag_t3;
-    mac_res_replay <= replay_t3;
-    mac_res_pass   <= pass_t3 & (reason_t3 == RSN_NONE);
-    mac_res_fresh  <= fresh_t3;
-    mac_res_ref    <= ref_t3;
-    if (reason_t3 != RSN_NONE) begin
-      mac_res_reason <= reason_t3;
-    end else if (!window_ok_t3) begin
+    mac_res_chan   <= lane_chan(aes_out_tag[LANE_W-1:0]);
+    mac_res_tag    <= tag_t1;
+    mac_res_replay <= replay_t1;
+    mac_res_pass   <= pass_t1 & (reason_t1 == RSN_NONE);
+    mac_res_fresh  <= fresh_t1;
+    mac_res_ref    <= ref_t1;
+    if (reason_t1 != RSN_NONE) begin
+      mac_res_reason <= reason_t1;
+    end else if (!window_ok_t1) begin
       mac_res_reason <= RSN_FRESHNESS;
-    end else if (!pass_t3) begin
+    end else if (!pass_t1) begin
       mac_res_reason <= RSN_MAC;
     end else begin
       mac_res_reason <= RSN_NONE;

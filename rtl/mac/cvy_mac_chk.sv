@@ -33,9 +33,7 @@ module cvy_mac_chk (
     block_s1,
     alloc_a1,
     chain_a1,
-    source_match_a1,
-    lane_wait,
-    lane_cand
+    source_match_a1
 );
 
   localparam NUM_CHAN = 5;
@@ -79,8 +77,6 @@ module cvy_mac_chk (
   input logic alloc_a1;
   input logic chain_a1;
   input logic [NUM_LANE-1:0] source_match_a1;
-  input logic [NUM_LANE-1:0] lane_wait;
-  input logic [NUM_LANE-1:0] lane_cand;
 
   localparam OP_BLOCK = 2'd1;
   localparam REQ_SPAN = 8 * 512;
@@ -107,6 +103,29 @@ module cvy_mac_chk (
       continuation_pipe <= '0;
     end else begin
       continuation_pipe <= {continuation_pipe[5:0], continuation_s1};
+    end
+  end
+
+  // block results not yet taken by the next block of their lane
+  logic chain_out;
+  logic [LANE_W-1:0] out_lane;
+  logic chain_taken;
+  logic [NUM_LANE-1:0] chain_kept;
+
+  assign chain_out = aes_out_valid && !aes_out_tag[LANE_W] && !aes_out_tag[LANE_W+1];
+  assign out_lane = aes_out_tag[LANE_W-1:0];
+  assign chain_taken = continuation_pipe[6];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chain_kept <= '0;
+    end else begin
+      if (chain_taken) begin
+        chain_kept[aes_in_tag[LANE_W-1:0]] <= 1'b0;
+      end
+      if (chain_out && !(chain_taken && aes_in_tag[LANE_W-1:0] == out_lane)) begin
+        chain_kept[out_lane] <= 1'b1;
+      end
     end
   end
 
@@ -240,18 +259,27 @@ module cvy_mac_chk (
   assert property (aes_in_valid |-> !(aes_in_tag[LANE_W+1] && aes_in_tag[LANE_W]))
   else $error("key load tagged as the last block of lane %0d", $sampled(aes_in_tag[LANE_W-1:0]));
 
-  // a continuation block meets its lane's previous result, or a key load
-  // that took the lane's last slot, while the result waits in the slot
+  // A continuation block takes its lane's previous result, as it comes out
+  // or kept since a turn in which the lane did not issue, and every such
+  // result is taken.
   a_chain :
-  assert property (continuation_pipe[6] |-> aes_in_valid && aes_out_valid &&
-                   aes_out_tag[LANE_W-1:0] == aes_in_tag[LANE_W-1:0] && !aes_out_tag[LANE_W])
+  assert property (continuation_pipe[6] |-> aes_in_valid &&
+                   (chain_out && out_lane == aes_in_tag[LANE_W-1:0] || chain_kept[aes_in_tag[LANE_W-1:0]]))
   else
     $error(
         "continuation block of lane %0d without its chain value", $sampled(aes_in_tag[LANE_W-1:0])
     );
 
-  // The slot keeps one chain value for a key load, so a second load must
-  // wait until the result of the first is out.
+  a_chain_kept :
+  assert property (chain_out |-> !chain_kept[out_lane])
+  else $error("chain value of lane %0d lost under a newer one", $sampled(out_lane));
+
+  a_chain_first :
+  assert property (aes_in_valid && !aes_in_tag[LANE_W+1] && !continuation_pipe[6] |->
+                   !chain_kept[aes_in_tag[LANE_W-1:0]])
+  else $error("lane %0d starts a PDU with a chain value kept", $sampled(aes_in_tag[LANE_W-1:0]));
+
+  // one key index and value are held, so a second load waits for the first
   a_load_alone :
   assert property (load_issue |-> load_history == '0)
   else $error("key load while another key load is in the cipher");
@@ -296,12 +324,6 @@ module cvy_mac_chk (
   a_chain_source :
   assert property (alloc_a1 && chain_a1 |-> $onehot(source_match_a1))
   else $error("chained MAC request finds %0d source lanes", $countones($sampled(source_match_a1)));
-
-  // A lane still waiting for its reference, or held with its cells in,
-  // issues no block, so its candidate is never late for its next turn.
-  a_wait_no_block :
-  assert property (op_s1 == OP_BLOCK |-> !lane_wait[lane_s1] || lane_cand[lane_s1])
-  else $error("lane %0d issues a block before its candidate has started", $sampled(lane_s1));
 
   // key command
   a_key_one :

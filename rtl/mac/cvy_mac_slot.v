@@ -21,6 +21,7 @@ module cvy_mac_slot (
     key_rd_lane_s6,
     lane_key_s7,
     load_key,
+    chain_valid,
     chain_block,
     aes_in_valid,
     aes_in_state,
@@ -28,13 +29,16 @@ module cvy_mac_slot (
     aes_in_tag,
     res_wr_en,
     res_wr_lane,
-    res_wr_data
+    res_wr_data,
+    res_rd_lane
 );
 
   `include "cvy_defs.vh"
 
   localparam BLOCK_W = 128;
+  localparam NUM_LANE = 20;
   localparam LANE_W = 5;
+  localparam LANE_SPAN = 1 << LANE_W;
   localparam BLK_IDX_W = 3;
   localparam OP_W = 2;
   localparam OP_IDLE = 2'd0;
@@ -45,8 +49,6 @@ module cvy_mac_slot (
   localparam AES_TAG_W = LANE_W + 2;
   localparam RES_W = TAG_W + 1 + REASON_W + MAC_LEN_W + BLOCK_W + 2 * FRESH_W + 1;
   localparam NUM_BYTES = BLOCK_W / 8;
-  localparam CIPHER_LATENCY = 20;
-  localparam LOAD_AGE_W = CIPHER_LATENCY - 1;
 
   input wire clk;
   input wire rst_n;
@@ -70,6 +72,7 @@ module cvy_mac_slot (
   output wire [LANE_W-1:0] key_rd_lane_s6;
   input wire [2*BLOCK_W-1:0] lane_key_s7;
   input wire [BLOCK_W-1:0] load_key;
+  input wire chain_valid;
   input wire [BLOCK_W-1:0] chain_block;
   output wire aes_in_valid;
   output wire [BLOCK_W-1:0] aes_in_state;
@@ -78,6 +81,7 @@ module cvy_mac_slot (
   output wire res_wr_en;
   output wire [LANE_W-1:0] res_wr_lane;
   output wire [RES_W-1:0] res_wr_data;
+  output wire [LANE_W-1:0] res_rd_lane;
 
   function [BLOCK_W-1:0] double;
     input [BLOCK_W-1:0] value;
@@ -361,9 +365,11 @@ module cvy_mac_slot (
   wire [BLOCK_W-1:0] key_s7;
   wire [BLOCK_W-1:0] text_s7;
   wire chain_s7;
-  wire load_due_s7;
-  reg [LOAD_AGE_W-1:0] load_age;
-  reg [BLOCK_W-1:0] held_block;
+  wire [BLOCK_W-1:0] parked_block_s7;
+  reg parked_s7;
+  reg [NUM_LANE-1:0] parked;
+  wire [LANE_SPAN-1:0] parked_span;
+  wire park_s8;
   reg [BLOCK_W-1:0] state_s8;
   reg [BLOCK_W-1:0] key_s8;
   // One chain enable for each byte. The copies carry keep, or synthesis
@@ -380,44 +386,62 @@ module cvy_mac_slot (
     end
   endgenerate
 
-  // key loads issued at s8, the oldest returns from the cipher in the next cycle
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      load_age <= {LOAD_AGE_W{1'b0}};
-    end else begin
-      load_age <= {load_age[LOAD_AGE_W-2:0], op_s8 == OP_LOAD};
-    end
-  end
-
-  assign load_due_s7 = load_age[LOAD_AGE_W-1];
   assign chain_s7 = (op_s7 == OP_BLOCK) & (block_s7 != {BLK_IDX_W{1'b0}});
   assign subkey1_s7 = lane_key_s7[BLOCK_W-1:0];
   assign subkey_s7 = complete_s7 ? subkey1_s7 : double(subkey1_s7);
   assign key_s7 = (op_s7 == OP_LOAD) ? load_key : lane_key_s7[2*BLOCK_W-1:BLOCK_W];
 
-  // The chain value that a key load put aside is added here, a cycle early.
-  // It stays put until then because one key load at most is in the cipher.
+  // a parked chain value is added here, a cycle early
   assign text_s7 = merged_s7 ^ (last_s7 ? subkey_s7 : {BLOCK_W{1'b0}}) ^
-      ((chain_s7 & load_due_s7) ? held_block : {BLOCK_W{1'b0}});
+      ((chain_s7 & parked_s7) ? parked_block_s7 : {BLOCK_W{1'b0}});
 
   // The first sub bytes of the cipher see these registers and the chain
   // value alone, so the operation and the key stay off that input.
   always @(posedge clk) begin
     state_s8     <= (op_s7 == OP_BLOCK) ? (text_s7 ^ key_s7) : key_s7;
     key_s8       <= key_s7;
-    chain_s8     <= {NUM_BYTES{chain_s7 & ~load_due_s7}};
+    chain_s8     <= {NUM_BYTES{chain_s7 & ~parked_s7}};
     window_ok_s8 <= window_ok_s7;
     fresh_s8     <= fresh_s7;
     ref_s8       <= ref_s7;
   end
 
   // s8: issue, chained on the lane's previous result
-  // A key load takes a lane's slot, so the result that returns for that lane
-  // is kept here for its next turn, when the load's result is out.
-  always @(posedge clk) begin
-    if (op_s8 == OP_LOAD) begin
-      held_block <= chain_block;
+  // A lane that does not issue in the turn its result returns, because a
+  // key load took the slot or its next block is not ready, parks the
+  // result until its next block.
+  assign park_s8 = chain_valid & (op_s8 != OP_BLOCK);
+
+  cvy_ram_tp #(
+      .DEPTH(NUM_LANE),
+      .WIDTH(BLOCK_W)
+  ) u_park (
+      .clk(clk),
+      .rd_en(1'b1),
+      .rd_addr(lane_s6),
+      .rd_data(parked_block_s7),
+      .wr_en(park_s8),
+      .wr_addr(lane_s8),
+      .wr_data(chain_block)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parked <= {NUM_LANE{1'b0}};
+    end else begin
+      if (park_s8) begin
+        parked[lane_s8] <= 1'b1;
+      end
+      if (op_s8 == OP_BLOCK) begin
+        parked[lane_s8] <= 1'b0;
+      end
     end
+  end
+
+  assign parked_span = {{(LANE_SPAN - NUM_LANE) {1'b0}}, parked};
+
+  always @(posedge clk) begin
+    parked_s7 <= parked_span[lane_s6];
   end
 
   generate
@@ -434,6 +458,7 @@ module cvy_mac_slot (
 
   assign res_wr_en = (op_s8 == OP_ERROR) | ((op_s8 == OP_BLOCK) & last_s8);
   assign res_wr_lane = lane_s8;
+  assign res_rd_lane = lane_s7;
   assign res_wr_data = {
     tag_s8, replay_s8, reason_s8, mac_len_s8, mac_bytes_s8, fresh_s8, ref_s8, window_ok_s8
   };

@@ -105,6 +105,7 @@ class MacBench:
         self.next_values = {}
         self.no_cell = set()
         self.cand_seen = {}
+        self.at_candidate = set()
         self.chain_counts = {"chained": 0, "unchained": 0, "late": 0, "same cycle": 0,
                              "after no cell": 0}
 
@@ -209,16 +210,29 @@ class MacBench:
             dut.buf_mac_rsp_valid.value = 0
             dut.buf_mac_rsp_data.value = self.rng.getrandbits(256)
 
-        # requests, channels in a random order, one per cycle
+        # requests, channels in a random order, one per cycle; a request
+        # marked to go with its older request's candidate waits for it and
+        # then goes first
         dut.sta_mac_req_valid.value = 0
         room = self.signal("mac_req_room")
         order = list(range(NUM_CHAN))
         self.rng.shuffle(order)
+        order.sort(key=lambda chan: self.candidate_wait(chan) != self.cycle)
         for chan in order:
-            if self.requests[chan] and room >> chan & 1:
+            if self.requests[chan] and room >> chan & 1 and self.candidate_wait(chan) != 0:
                 pdu, chain = self.requests[chan].popleft()
                 self.drive_request(pdu, chain)
                 break
+
+    def candidate_wait(self, chan):
+        """None for a head request that goes in any cycle, otherwise the cycle
+        its older request's candidate came out, 0 while it has not."""
+        if not self.requests[chan]:
+            return None
+        pdu = self.requests[chan][0][0]
+        if id(pdu) not in self.at_candidate:
+            return None
+        return self.cand_seen.get(id(pdu.after), 0)
 
     def drive_request(self, pdu, chain):
         dut = self.dut
@@ -495,6 +509,34 @@ async def test_random_pdus(dut):
     assert sum(bench.cand_uses) == bench.checked
 
 
+@cocotb.test()
+async def test_slow_cells(dut):
+    """Second cells that come long after the first, so that a lane starts on
+    its first cell and meets a turn in which its next block cannot go."""
+    rng = random.Random(f"{seed()}-slow")
+    bench = MacBench(dut, rng, latency=(2, 80), in_order=False)
+    await bench.start()
+    source = PduSource(rng, bench)
+    keys = await load_keys(bench, rng, [3, 4])
+
+    count = 240
+    for _ in range(count):
+        index = rng.choice([3, 4])
+        bench.send(source.make(rng.randrange(NUM_CHAN), index, keys[index], length=rng.choice([40, 64])))
+    parked = 0
+    for _ in range(100000):
+        await bench.step()
+        # a block result returned in a turn where its lane issued nothing
+        parked += bench.dut.u_slot.park_s8.value == 1 and bench.dut.u_slot.op_s8.value == 0
+        if bench.idle and not bench.buffer.pending:
+            break
+    await bench.run_until_idle()
+
+    dut._log.info(f"{bench.checked} results checked, {parked} block results parked")
+    assert bench.checked == count, f"{bench.checked} of {count} results"
+    assert parked > 0, "no lane found its next block not ready in the middle of a PDU"
+
+
 def route_pdus(rng, chan, keys, count):
     """PDUs of one route in sending order, under one profile: mostly the
     next values, with damaged MACs, jumps past the window, short PDUs and an
@@ -553,6 +595,8 @@ async def test_chained_requests(dut):
                 entries[chan] = (entries[chan] + 1) % (1 << ROQ_IDX_W)
                 if position:
                     pdu.after = previous
+                    if rng.random() < 0.2:
+                        bench.at_candidate.add(id(pdu))
                 bench.send(pdu)
                 previous = pdu
         await bench.run_until_idle()
@@ -707,11 +751,12 @@ async def test_can_latency(dut):
         bench.send(pdu)
         await bench.run_until_idle()
         figures.append((bench.latencies[-1][1], (len(pdu.data) - pdu.fresh_len - pdu.mac_len + 25) // 16))
-    latencies = [latency for latency, _ in figures]
-    dut._log.info(
-        f"64-byte PDU on the CAN slot, read latency 6: {min(latencies)} to {max(latencies)} cycles"
-        f" from request to result ({sorted(set(blocks for _, blocks in figures))} blocks)"
-    )
+    for count in sorted(set(blocks for _, blocks in figures)):
+        latencies = [latency for latency, blocks in figures if blocks == count]
+        dut._log.info(
+            f"64-byte PDU on the CAN slot, read latency 6, {count} blocks: {min(latencies)} to"
+            f" {max(latencies)} cycles from request to result ({len(latencies)} phases)"
+        )
     for latency, blocks in figures:
         # fetch of both cells, one calendar turn at most to reach the lane's slot, then one turn per block
         assert latency <= 4 + 2 * 8 + CALENDAR + 7 + CALENDAR * blocks + 4, f"latency {latency}"
