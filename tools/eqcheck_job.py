@@ -25,6 +25,7 @@ def main():
     parser.add_argument("--clock", action="append", default=[])
     parser.add_argument("--reset", action="append", default=[], help="input=level, held at the start")
     parser.add_argument("--reset-cycles", type=int, default=1)
+    parser.add_argument("--cuts", help="register bits cut out of both designs, with their reset values")
     parser.add_argument("--budget", type=int, required=True, help="wall time in seconds")
     parser.add_argument("--threads", type=int, default=1)
     parser.add_argument("--output", required=True)
@@ -54,6 +55,12 @@ def main():
         "coarse_cells: true",
         f"clock: {listed(args.clock)}",
     ]
+    # a cut register holds its reset value while the reset is held
+    if args.cuts:
+        for line in Path(args.cuts).read_text().splitlines():
+            if line.strip():
+                name, base, value = line.split()
+                args.reset.append(f"{base}_state={value}")
     if args.reset:
         levels = ", ".join(f"{name}: {level}" for name, level in (item.split("=") for item in args.reset))
         lines += [f"reset: {{{levels}}}", f"reset_cycles: {args.reset_cycles}"]

@@ -68,9 +68,26 @@ eq_reference = gatesyn ref --top $(1) $(addprefix --lib ,$(SYNTH_LIBS)) \
 # cells that layout adds without logic, taken out of a routed netlist
 EQ_PHYSICAL_CELLS := FILLER* DECAP* TAPCELL*
 
-# $(call eq_netlist,NETLIST,OUT_FILE): a copy that the checker reads
+# $(call eq_netlist,NETLIST,OUT_FILE[,CUTS,CELLS_DIR]): a copy that the
+# checker reads, with the register bits of CUTS cut out and a check of each
+# cut cell written to CELLS_DIR
 eq_netlist = python3 tools/eqcheck_netlist.py $(addprefix --lib ,$(SYNTH_LIBS)) \
-	$(foreach cell,$(EQ_PHYSICAL_CELLS),--physical '$(cell)') --output $(2) $(1)
+	$(foreach cell,$(EQ_PHYSICAL_CELLS),--physical '$(cell)') \
+	$(if $(3),--cuts $(3) --cells $(4)) --output $(2) $(1)
+
+# $(call eq_cut_reference,REFERENCE,OUT_FILE,PATTERNS,CUTS): the reference
+# without the registers that match, which are listed in CUTS
+eq_cut_reference = python3 tools/eqcheck_netlist.py --reference \
+	$(foreach pattern,$(3),--cut '$(pattern)') --cuts $(4) --output $(2) $(1)
+
+# $(call eq_cell,DIR): a cut cell against a plain register, both written by
+# eq_netlist; the reset is held as in the check of the unit
+eq_cell = gatesyn ref --top cut_cell $(addprefix --lib ,$(SYNTH_LIBS)) -o $(1)/in/ref.v \
+	--findings $(1)/in/ref.v.findings $(1)/register.v \
+	&& python3 tools/eqcheck_job.py --top cut_cell --reference $(1)/in/ref.v --netlist $(1)/in/netlist.v \
+	--findings $(1)/in/ref.v.findings $(addprefix --lib ,$(SYNTH_LIBS)) --clock clock --reset reset=1 \
+	--reset-cycles $(EQ_RESET_CYCLES) --budget $(EQ_BUDGET) --threads 1 --output $(1)/job.yaml \
+	&& cd $(1) && eqcheck --config job.yaml
 
 # The checker refuses inputs in the folder it runs in and paths through a
 # symbolic link, so the inputs go to RUN_DIR/in and RUN_DIR is a real path.
@@ -79,11 +96,13 @@ EQ_BUDGET ?= 3600
 # states that the reset reaches, so the check starts from the reset as well.
 EQ_RESET := rst_n=0
 EQ_RESET_CYCLES := 2
-# $(call eq_job,TOP,RUN_DIR)
+# $(call eq_job,TOP,RUN_DIR[,CUTS]): the state of a cut register bit is held
+# at its reset value while the reset is
 eq_job = python3 tools/eqcheck_job.py --top $(1) --reference $(2)/in/ref.v \
 	--netlist $(2)/in/netlist.v --findings $(2)/in/ref.v.findings --hints $(2)/in/stages \
 	$(addprefix --lib ,$(SYNTH_LIBS)) --clock clk $(addprefix --reset ,$(EQ_RESET)) \
-	--reset-cycles $(EQ_RESET_CYCLES) --budget $(EQ_BUDGET) --threads $(JOBS) --output $(2)/job.yaml
+	--reset-cycles $(EQ_RESET_CYCLES) $(if $(3),--cuts $(3)) --budget $(EQ_BUDGET) --threads $(JOBS) \
+	--output $(2)/job.yaml
 
 # $(call eq_run,RUN_DIR): exit 0 is a proof, 1 a difference, 2 no answer and
 # 3 to 5 a refused input or a failed run
