@@ -464,8 +464,17 @@ equiv:
 	$(if $(UNIT),,cat $(addsuffix /summary.txt,$(addprefix $(BUILD)/equiv/,$(EQ_UNITS))) 2> /dev/null || true;) \
 	exit $$status
 
+# The reset synchronizer of the register unit clears the unit's own
+# registers, which a check with free registers cannot pair. Its registers are
+# cut out of both designs, so the unit is checked with their states as inputs
+# and their pins as outputs, and each cut cell is checked against a plain
+# register.
+EQ_CUT_csr := u_sync_reset.*
+
 run-equiv-%: run = $(BUILD)/equiv/$*
 run-equiv-%: netlist = $(or $(EQ_NETLIST),$(run)/synth/netlist.v)
+run-equiv-%: cut = $(EQ_CUT_$*)
+run-equiv-%: cuts = $(if $(cut),$(run)/in/cuts.txt)
 run-equiv-%:
 	@rm -rf $(run) && mkdir -p $(run)/in $(run)/synth
 	@$(call require,rtl/include rtl/lib/lib.f rtl/$*/$*.f $(SYNTH_SDC) $(SYNTH_LIBS) $(SYNTH_LEFS) $(EQ_NETLIST),$(run)/summary.txt)
@@ -478,17 +487,30 @@ run-equiv-%:
 	echo "equivalence cvy_$*: synthesis $$(( $$(date +%s) - start )) s"
 	@$(call eq_reference,cvy_$*,$(run)/synth/files.f,$(run)/in/ref.v) > $(run)/reference.log 2>&1 \
 	  || { tail -n 30 $(run)/reference.log; echo "equivalence cvy_$*: reference failed" | tee $(run)/summary.txt >&2; exit 1; }
+	@$(if $(cut),mv $(run)/in/ref.v $(run)/whole_ref.v \
+	  && $(call eq_cut_reference,$(run)/whole_ref.v,$(run)/in/ref.v,$(cut),$(cuts)) | sed 's/^/  /' \
+	  || { echo "equivalence cvy_$*: reference not cut" | tee $(run)/summary.txt >&2; exit 1; },:)
 	@echo "equivalence cvy_$*: netlist $(netlist)"
-	@$(call eq_netlist,$(netlist),$(run)/in/netlist.v) > $(run)/netlist.txt \
+	@$(call eq_netlist,$(netlist),$(run)/in/netlist.v,$(cuts),$(run)/cells) > $(run)/netlist.txt \
 	  || { echo "equivalence cvy_$*: netlist refused" | tee $(run)/summary.txt >&2; exit 1; }
 	@sed 's/^/  /' $(run)/netlist.txt
-	@$(call eq_job,cvy_$*,$(run)) | sed 's/^/  /'
+	@$(call eq_job,cvy_$*,$(run),$(cuts)) | sed 's/^/  /'
 	@start=$$(date +%s); status=0; \
 	( $(call eq_run,$(run)) ) > $(run)/run.log 2>&1 || status=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	: > $(run)/cells.txt; \
+	for cell in $(if $(cut),$$(ls -d $(run)/cells/*/)); do \
+	  cell=$${cell%/}; cell_status=0; \
+	  ( $(call eq_cell,$$cell) ) > $$cell/run.log 2>&1 || cell_status=$$?; \
+	  echo "  cut cell $${cell##*/}: $$($(call eq_result,$$cell_status)) (exit $$cell_status)" >> $(run)/cells.txt; \
+	  [ $$status != 0 ] || status=$$cell_status; \
+	done; \
 	result=$$($(call eq_result,$$status)); \
-	echo "equivalence cvy_$*: $$result (exit $$status), $$(head -n 1 $(run)/netlist.txt), $$(( $$(date +%s) - start )) s, netlist $(netlist)" \
+	echo "equivalence cvy_$*: $$result (exit $$status), $$(head -n 1 $(run)/netlist.txt), $$seconds s, netlist $(netlist)" \
 	  > $(run)/summary.txt; \
 	grep -h -E '$(EQ_SUMMARY_PATTERN)' $(run)/run.log | tail -n 6 | sed 's/^/  /' >> $(run)/summary.txt || true; \
+	$(if $(cut),echo "  cut: $$(wc -l < $(cuts)) register bits of $(cut)" >> $(run)/summary.txt;) \
+	cat $(run)/cells.txt >> $(run)/summary.txt; \
 	cat $(run)/summary.txt; \
 	[ $$status = 0 ]
 
