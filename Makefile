@@ -68,12 +68,12 @@ help:
 	@echo "make ci                          lint, elab, test and mutants"
 	@echo "make mutants                     mutation runs of units $(MUTANT_UNITS)"
 	@echo "make mutant-proofs               equivalence proofs of the waived mutation rows"
-	@echo "make equiv [UNIT=<unit>]         equivalence of each unit's netlist with its RTL"
+	@echo "make equiv [UNIT=<unit> [MODULE=<module>]]  equivalence of each unit's netlist with its RTL"
 	@echo "                                 (EQ_NETLIST=<file>: that netlist of UNIT instead)"
 	@echo "make model                       protocol models"
 	@echo "make venv                        Python environment in $(VENV)"
 	@echo "make versions                    versions of every tool"
-	@echo "make pnr [UNIT=<unit>]           place and route of each unit, outside ci"
+	@echo "make pnr [UNIT=<unit> [MODULE=<module>]]    place and route of each unit, or of one module, outside ci"
 
 # tool check, before anything runs
 
@@ -458,8 +458,9 @@ EQ_UNITS := buf csr lkp ing mac rel sta egr
 .PHONY: equiv
 equiv:
 	$(if $(and $(EQ_NETLIST),$(filter-out 1,$(words $(UNIT)))),$(error EQ_NETLIST needs one UNIT))
-	@status=0; for unit in $(or $(UNIT),$(EQ_UNITS)); do \
-	  $(MAKE) --no-print-directory run-equiv-$$unit || status=1; \
+	$(if $(MODULE),$(if $(UNIT),,$(error MODULE=$(MODULE) needs its UNIT)))
+	@status=0; for block in $(or $(MODULE),$(UNIT),$(EQ_UNITS)); do \
+	  $(MAKE) --no-print-directory run-equiv-$$block || status=1; \
 	done; \
 	$(if $(UNIT),,cat $(addsuffix /summary.txt,$(addprefix $(BUILD)/equiv/,$(EQ_UNITS))) 2> /dev/null || true;) \
 	exit $$status
@@ -472,29 +473,31 @@ equiv:
 EQ_CUT_csr := u_sync_reset.*
 
 run-equiv-%: run = $(BUILD)/equiv/$*
+run-equiv-%: eq_unit = $(if $(MODULE),$(UNIT),$*)
+run-equiv-%: eq_top = $(or $(MODULE),cvy_$*)
 run-equiv-%: netlist = $(or $(EQ_NETLIST),$(run)/synth/netlist.v)
 run-equiv-%: cut = $(EQ_CUT_$*)
 run-equiv-%: cuts = $(if $(cut),$(run)/in/cuts.txt)
 run-equiv-%:
 	@rm -rf $(run) && mkdir -p $(run)/in $(run)/synth
-	@$(call require,rtl/include rtl/lib/lib.f rtl/$*/$*.f $(SYNTH_SDC) $(SYNTH_LIBS) $(SYNTH_LEFS) $(EQ_NETLIST),$(run)/summary.txt)
-	@$(call file_list,rtl/lib/lib.f rtl/$*/$*.f,$(run)/synth)
-	@echo "equivalence cvy_$*: synthesis, $(JOBS) threads, log in $(run)/synth/synth.log"
+	@$(call require,rtl/include rtl/lib/lib.f rtl/$(eq_unit)/$(eq_unit).f $(SYNTH_SDC) $(SYNTH_LIBS) $(SYNTH_LEFS) $(EQ_NETLIST),$(run)/summary.txt)
+	@$(call file_list,rtl/lib/lib.f rtl/$(eq_unit)/$(eq_unit).f,$(run)/synth)
+	@echo "equivalence $(eq_top): synthesis, $(JOBS) threads, log in $(run)/synth/synth.log"
 	@start=$$(date +%s); \
-	$(call eq_synth,cvy_$*,$(run)/synth/files.f,$(SYNTH_SDC),$(run)/synth,$(run)/in/stages) \
+	$(call eq_synth,$(eq_top),$(run)/synth/files.f,$(SYNTH_SDC),$(run)/synth,$(run)/in/stages) \
 	  > $(run)/synth/synth.log 2>&1 \
-	  || { tail -n 30 $(run)/synth/synth.log; echo "equivalence cvy_$*: synthesis failed" | tee $(run)/summary.txt >&2; exit 1; }; \
-	echo "equivalence cvy_$*: synthesis $$(( $$(date +%s) - start )) s"
-	@$(call eq_reference,cvy_$*,$(run)/synth/files.f,$(run)/in/ref.v) > $(run)/reference.log 2>&1 \
-	  || { tail -n 30 $(run)/reference.log; echo "equivalence cvy_$*: reference failed" | tee $(run)/summary.txt >&2; exit 1; }
+	  || { tail -n 30 $(run)/synth/synth.log; echo "equivalence $(eq_top): synthesis failed" | tee $(run)/summary.txt >&2; exit 1; }; \
+	echo "equivalence $(eq_top): synthesis $$(( $$(date +%s) - start )) s"
+	@$(call eq_reference,$(eq_top),$(run)/synth/files.f,$(run)/in/ref.v) > $(run)/reference.log 2>&1 \
+	  || { tail -n 30 $(run)/reference.log; echo "equivalence $(eq_top): reference failed" | tee $(run)/summary.txt >&2; exit 1; }
 	@$(if $(cut),mv $(run)/in/ref.v $(run)/whole_ref.v \
 	  && $(call eq_cut_reference,$(run)/whole_ref.v,$(run)/in/ref.v,$(cut),$(cuts)) | sed 's/^/  /' \
-	  || { echo "equivalence cvy_$*: reference not cut" | tee $(run)/summary.txt >&2; exit 1; },:)
-	@echo "equivalence cvy_$*: netlist $(netlist)"
+	  || { echo "equivalence $(eq_top): reference not cut" | tee $(run)/summary.txt >&2; exit 1; },:)
+	@echo "equivalence $(eq_top): netlist $(netlist)"
 	@$(call eq_netlist,$(netlist),$(run)/in/netlist.v,$(cuts),$(run)/cells) > $(run)/netlist.txt \
-	  || { echo "equivalence cvy_$*: netlist refused" | tee $(run)/summary.txt >&2; exit 1; }
+	  || { echo "equivalence $(eq_top): netlist refused" | tee $(run)/summary.txt >&2; exit 1; }
 	@sed 's/^/  /' $(run)/netlist.txt
-	@$(call eq_job,cvy_$*,$(run),$(cuts)) | sed 's/^/  /'
+	@$(call eq_job,$(eq_top),$(run),$(cuts)) | sed 's/^/  /'
 	@start=$$(date +%s); status=0; \
 	( $(call eq_run,$(run)) ) > $(run)/run.log 2>&1 || status=$$?; \
 	seconds=$$(( $$(date +%s) - start )); \
@@ -506,7 +509,7 @@ run-equiv-%:
 	  [ $$status != 0 ] || status=$$cell_status; \
 	done; \
 	result=$$($(call eq_result,$$status)); \
-	echo "equivalence cvy_$*: $$result (exit $$status), $$(head -n 1 $(run)/netlist.txt), $$seconds s, netlist $(netlist)" \
+	echo "equivalence $(eq_top): $$result (exit $$status), $$(head -n 1 $(run)/netlist.txt), $$seconds s, netlist $(netlist)" \
 	  > $(run)/summary.txt; \
 	grep -h -E '$(EQ_SUMMARY_PATTERN)' $(run)/run.log | tail -n 6 | sed 's/^/  /' >> $(run)/summary.txt || true; \
 	$(if $(cut),echo "  cut: $$(wc -l < $(cuts)) register bits of $(cut)" >> $(run)/summary.txt;) \
