@@ -395,9 +395,18 @@ cycle, because the first stage has settled when they sample it, as any
 synchronizer assumes. Each drives a load of its own, so the output is not
 slowed by the unit's reset tree. A synchronizer in each unit would keep the
 reset off the wires between units, but the first stages of two
-synchronizers can resolve the same release one cycle apart. The buffer read
-mux, which sits in the top, is in no unit's layout, so its reset is not
-timed after placement.
+synchronizers can resolve the same release one cycle apart.
+
+The buffer read mux (``cvy_buf_rdmux``) sits in the top, between the buffer
+and its readers, so it is in no unit's layout. It is laid out as a block of
+its own with ``make pnr UNIT=buf MODULE=cvy_buf_rdmux``, with the port
+delays of a unit, which times its reset from ``rst_sync_n`` as well. Its
+887 ports need more die edge than a core of 40 % of its cells gives, so its
+core margin is 6 um instead of 2 um. Its pass-through paths (such as
+``buf_cell_rsp_data`` to ``buf_mac_rsp_data``) are plain wires, and the
+split of the minimum delays leaves their hold at exactly zero. Its routed
+netlist is proved with ``make equiv UNIT=buf MODULE=cvy_buf_rdmux
+EQ_NETLIST=<routed netlist>``.
 
 The platform's RAM views put M4 power rails 0.048 um from the macro edge,
 next to the signal pins, and start the ``fakeram7`` blockage at the edge
@@ -435,6 +444,14 @@ the RTL with ``make equiv UNIT=<unit> EQ_NETLIST=<routed netlist>``.
      - 189.4 / 730.1
      - 53.3 / 12.5
      - proved
+   * - ``cvy_buf_rdmux``
+     - 380
+     - 0
+     - 32 %
+     - every net, 0
+     - 148.1 / 418.8
+     - 0.0 / 0.0
+     - proved
    * - ``cvy_csr``
      - 69,980
      - 6
@@ -442,7 +459,7 @@ the RTL with ``make equiv UNIT=<unit> EQ_NETLIST=<routed netlist>``.
      - every net, 0
      - 53.3 / 257.7
      - 39.1 / 21.2
-     - undecided
+     - proved
    * - ``cvy_lkp``
      - 85,557
      - 20
@@ -452,20 +469,20 @@ the RTL with ``make equiv UNIT=<unit> EQ_NETLIST=<routed netlist>``.
      - 44.2 / 20.7
      - proved
    * - ``cvy_ing``
-     - 124,992
+     - 123,551
      - 65
-     - 45 %
+     - 46 %
      - every net, 0
-     - 38.9 / 471.8
-     - 56.0 / 4.5
+     - 77.5 / 454.7
+     - 55.9 / 10.8
      - proved
    * - ``cvy_mac``
-     - 132,742
+     - 142,575
      - 28
      - 43 %
      - every net, 0
-     - 310.5 / 724.0
-     - 42.4 / 13.8
+     - 314.1 / 739.5
+     - 42.7 / 3.7
      - proved
    * - ``cvy_rel``
      - 337,415
@@ -476,12 +493,12 @@ the RTL with ``make equiv UNIT=<unit> EQ_NETLIST=<routed netlist>``.
      - 50.3 / 11.3
      - proved
    * - ``cvy_sta``
-     - 552,019
+     - 596,229
      - 202
      - 47 %
      - every net, 0
-     - 23.0 / 633.5
-     - 15.9 / 12.8
+     - 36.9 / 547.9
+     - 18.5 / 4.3
      - proved
    * - ``cvy_egr``
      - 801,651
@@ -490,7 +507,7 @@ the RTL with ``make equiv UNIT=<unit> EQ_NETLIST=<routed netlist>``.
      - every net, 0
      - -53.3 / 632.0
      - 47.3 / 6.4
-     - not run
+     - proved
 
 The buffer, lookup and MAC units were laid out with a minimum port delay of
 0 on every port, which covers the split. With that setting the order and state unit missed
@@ -499,15 +516,14 @@ hold buffers that covered the whole clock tree of the unit. With the port
 delays above, its hold buffers fell from 158,684 to 127,457 and the paths
 from this port pass. Most of the remaining buffers cover the skew of the
 unit's own clock tree (290 ps to 580 ps at the slow corner). The register
-unit, the ingress, the release unit and the egress were laid out on the
-RTL of this release with the settings above, and so was the MAC unit,
-which has no port at the block's pins. The order and state unit was laid
-out on its RTL before the chained MAC requests and the re-prediction
-change, and the buffer and lookup units on their RTL before the last timing changes of the
-MAC unit, the ingress and the egress, which do not touch
-them. The ingress keeps 4.5 ps of hold at the fast corner, below the repair
-margin, because routing moved the path after the repair. The pads at its
-pins cost it 5,577 cells and 52.9 ps of setup at the slow corner.
+unit, the ingress, the order and state unit, the release unit and the
+egress were laid out on the RTL of this release with the settings above,
+and so was the MAC unit, which has no port at the block's pins. The buffer
+and lookup units were laid out on their RTL before the last timing changes
+of the MAC unit, the ingress and the egress, which do not touch them. The first layout of the ingress on this RTL missed setup at the slow
+corner by 2.5 ps, from ``eth_rx_tvalid`` through about 20 hold pads into
+the enables of the receive beat registers. Those registers now load in every
+cycle the port is ready, so the pin reaches only the valid flag.
 
 The first layout of the register unit with the synchronizer missed setup at
 the slow corner by 18.3 ps. Its one last stage drove the unit's own reset
@@ -518,13 +534,13 @@ a copy of the last stage for the output alone, and a clock tree 48 ps
 shorter at that register, the output has 53.3 ps to spare and is the
 unit's worst path at the slow corner.
 
-The routed netlist of the register unit is not proved. The equivalence
-check gives no answer (exit 2), because the last stage of the synchronizer
-clears the other registers of the same unit, and the check's rule against
-pulses on clears finds no register of the RTL that partners it alone. The
-same netlist is equal to the RTL with that rule left out, which is a weaker
-claim and is not counted. The synthesized netlist gives the same answer.
-Every other unit takes its clear from an input and is not affected.
+The synchronizer's last stages clear the other registers of the register
+unit, and a check with free registers finds no partner for such a register.
+The equivalence check therefore cuts the synchronizer's four registers out
+of both designs, compares their pins and checks the cut cell on its own
+(see the tools description). Both the synthesized and the routed netlist of
+the register unit are proved that way. Every other unit takes its clear
+from an input and needs no cut.
 
 The release unit first missed hold at the fast corner by 0.1 ps, because
 hold repair worked to a margin of 0 and routing then moved the path. The
@@ -543,5 +559,5 @@ priority change, missed by 98.3 ps on the same paths. Registering the
 template fields before the adder takes the path off the port. That change
 was tried, and its unit synthesis then missed by 7.8 ps on an unrelated
 path (chunk state into the PDU FIFO read pointer), so it was taken back
-and the egress was not laid out again. The routed netlist of the egress was
-not checked for equivalence. The layout took 47 minutes.
+and the egress was not laid out again. Its routed netlist is proved equal
+to the RTL. The layout took 47 minutes.
