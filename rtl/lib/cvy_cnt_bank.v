@@ -59,14 +59,28 @@ module cvy_cnt_bank (
   wire [INDEX_W-1:0] ram_wr_addr;
   wire [WORD_W-1:0] ram_wr_data;
 
+  // Each half adds its amount to its low bits and increments the bits above
+  // beside that adder, taking the increment on the carry through an AND-OR.
+  // Synthesis ripples the carry of a plain + through every bit, and it turns
+  // a select of x + 1 and x back into x + carry. Both amounts must be
+  // narrower than HALF_W.
   function [WORD_W-1:0] add_halves;
     input [WORD_W-1:0] value;
     input [ADD_W-1:0] amount;
+    reg [LOW_ADD_W:0] low_bottom;
+    reg [HIGH_ADD_W:0] high_bottom;
+    reg [HALF_W-LOW_ADD_W-1:0] low_top;
+    reg [HALF_W-HIGH_ADD_W-1:0] high_top;
     begin
-      add_halves = {
-        value[HALF_W+:HALF_W] + {{(HALF_W - HIGH_ADD_W) {1'b0}}, amount[LOW_ADD_W+:HIGH_ADD_W]},
-        value[0+:HALF_W] + {{(HALF_W - LOW_ADD_W) {1'b0}}, amount[0+:LOW_ADD_W]}
-      };
+      low_bottom = {1'b0, value[0+:LOW_ADD_W]} + {1'b0, amount[0+:LOW_ADD_W]};
+      high_bottom = {1'b0, value[HALF_W+:HIGH_ADD_W]} + {1'b0, amount[LOW_ADD_W+:HIGH_ADD_W]};
+      low_top = value[LOW_ADD_W+:HALF_W-LOW_ADD_W];
+      high_top = value[HALF_W+HIGH_ADD_W+:HALF_W-HIGH_ADD_W];
+      low_top = ({(HALF_W - LOW_ADD_W) {low_bottom[LOW_ADD_W]}} & (low_top + 1'b1))
+          | ({(HALF_W - LOW_ADD_W) {!low_bottom[LOW_ADD_W]}} & low_top);
+      high_top = ({(HALF_W - HIGH_ADD_W) {high_bottom[HIGH_ADD_W]}} & (high_top + 1'b1))
+          | ({(HALF_W - HIGH_ADD_W) {!high_bottom[HIGH_ADD_W]}} & high_top);
+      add_halves = {high_top, high_bottom[HIGH_ADD_W-1:0], low_top, low_bottom[LOW_ADD_W-1:0]};
     end
   endfunction
 
@@ -112,20 +126,44 @@ module cvy_cnt_bank (
   // Modify stage. A read writes back its word with the cleared halves.
   assign current_s2 = forward_s3_s2 ? value_s3 : (forward_s4_s2 ? value_s4 : ram_rdata_s2[bank_s2]);
 
-  // Wide amounts form the sums of all three sources side by side and let
-  // the forwarding select among them, which keeps the select out of the
-  // adders' path. Amounts of one bit per half are increments after the
-  // select instead, which synthesizes shorter for the route counters.
+  // Wide amounts form the sums of every source side by side and let the
+  // forwarding select among them, which keeps the select out of the adders'
+  // path. Amounts of one bit per half are increments after the select
+  // instead, which synthesizes shorter for the route counters.
   generate
     if (SUM_FIRST) begin : g_sum_first
-      wire [WORD_W-1:0] sum_ram;
+      wire match_s2;
+      wire match_s3;
+      reg take_s4;
+      reg take_ram;
       wire [WORD_W-1:0] sum_s3;
       wire [WORD_W-1:0] sum_s4;
+      wire [WORD_W-1:0] sum_ram[0:1];
 
-      assign sum_ram = add_halves(ram_rdata_s2[bank_s2], add_s2);
-      assign sum_s3  = add_halves(value_s3, add_s2);
-      assign sum_s4  = add_halves(value_s4, add_s2);
-      assign sum_s2  = forward_s3_s2 ? sum_s3 : (forward_s4_s2 ? sum_s4 : sum_ram);
+      // The select is an AND-OR over one-hot enables registered beside the
+      // forward flags, with a sum for each bank. Synthesis turns a mux of
+      // sums with a common amount into one adder behind the mux, which puts
+      // the select and its fanout back into the loop through value_s3. The
+      // bank is decoded after the register, because bank_s1 arrives late.
+      assign match_s2 = valid_s2 && (bank_s2 == bank_s1) && (index_s2 == index_s1);
+      assign match_s3 = valid_s3 && (bank_s3 == bank_s1) && (index_s3 == index_s1);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          take_s4  <= 1'b0;
+          take_ram <= 1'b0;
+        end else begin
+          take_s4  <= !match_s2 && match_s3;
+          take_ram <= !match_s2 && !match_s3;
+        end
+      end
+
+      assign sum_s3 = add_halves(value_s3, add_s2);
+      assign sum_s4 = add_halves(value_s4, add_s2);
+      assign sum_ram[0] = add_halves(ram_rdata_s2[0], add_s2);
+      assign sum_ram[1] = add_halves(ram_rdata_s2[1], add_s2);
+      assign sum_s2 = ({WORD_W{forward_s3_s2}} & sum_s3) | ({WORD_W{take_s4}} & sum_s4)
+          | ({WORD_W{take_ram && !bank_s2}} & sum_ram[0]) | ({WORD_W{take_ram && bank_s2}} & sum_ram[1]);
     end else begin : g_select_first
       wire [HALF_W-1:0] low;
       wire [HALF_W-1:0] high;
