@@ -453,12 +453,12 @@ the RTL with ``make equiv UNIT=<unit> EQ_NETLIST=<routed netlist>``.
      - 0.0 / 0.0
      - proved
    * - ``cvy_csr``
-     - 69,980
+     - 71,220
      - 6
      - 47 %
      - every net, 0
-     - 53.3 / 257.7
-     - 39.1 / 21.2
+     - 23.9 / 241.5
+     - 56.8 / 23.6
      - proved
    * - ``cvy_lkp``
      - 85,557
@@ -531,8 +531,8 @@ tree as well as ``rst_sync_n``, which reached the output 17.5 ps late
 behind a clock tree of 353 ps, and hold pads from the APB inputs lay on a
 path from ``apb_paddr`` into the forwarding flags of the counter bank. With
 a copy of the last stage for the output alone, and a clock tree 48 ps
-shorter at that register, the output has 53.3 ps to spare and is the
-unit's worst path at the slow corner.
+shorter at that register, the output passes, and it is still the unit's
+worst path at the slow corner (23.9 ps to spare in the latest layout).
 
 The synchronizer's last stages clear the other registers of the register
 unit, and a check with free registers finds no partner for such a register.
