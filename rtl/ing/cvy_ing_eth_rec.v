@@ -66,6 +66,8 @@ module cvy_ing_eth_rec (
   localparam [INDEX_W-1:0] LAST_STORED_BEAT = LAST_STORED_FULL[INDEX_W-1:0];
   // slots kept back for the close and the end of a frame that starts shedding
   localparam [FREE_W-1:0] RESERVE = 6'd2;
+  localparam STAMP_GROUP = 14;
+  localparam STAMP_COPIES = (STAMP_W + STAMP_GROUP - 1) / STAMP_GROUP;
 
   input wire clk;
   input wire rst_n;
@@ -148,7 +150,6 @@ module cvy_ing_eth_rec (
   reg beat_valid_s7;
   reg beat_last_s7;
   reg beat_user_s7;
-  reg [INDEX_W-1:0] beat_index_s7;
   reg [STAMP_W-1:0] beat_stamp_s7;
   reg [FRAC_W-1:0] beat_frac_s7;
   reg [FLEN_W-1:0] frame_len_s7;
@@ -170,6 +171,14 @@ module cvy_ing_eth_rec (
   reg pdu_trunc_s7;
   reg eth_cell_s7;
   reg eth_cell_sel_s7;
+
+  // The first-beat decode is registered a stage early, once for the record
+  // control and once per group of stamp selects, so the record valid and the
+  // queue push behind it start at a register with a light load. The copies
+  // carry keep, or synthesis joins them into one register.
+  (* keep *) reg first_beat_s7;
+  (* keep *) reg [STAMP_COPIES-1:0] first_beat_stamp_s7;
+  (* keep *) reg first_beat_frac_s7;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -211,7 +220,6 @@ module cvy_ing_eth_rec (
     if (beat_valid_s6) begin
       beat_last_s7 <= beat_last_s6;
       beat_user_s7 <= beat_user_s6;
-      beat_index_s7 <= beat_index_s6;
       beat_stamp_s7 <= beat_stamp_s6;
       beat_frac_s7 <= beat_frac_s6;
       frame_len_s7 <= frame_len_s6;
@@ -223,6 +231,9 @@ module cvy_ing_eth_rec (
       pdu_flags_s7 <= pdu_flags_s6;
       pdu_stamp_s7 <= pdu_stamp_s6;
       pdu_len_s7 <= pdu_len_s6;
+      first_beat_s7 <= first_beat_s6;
+      first_beat_stamp_s7 <= {STAMP_COPIES{first_beat_s6}};
+      first_beat_frac_s7 <= first_beat_s6;
       for (keep_index = 0; keep_index < CELL_BYTES; keep_index = keep_index + 1) begin
         pdu_keep0_s7[keep_index] <= (keep_index < pdu_len_s6);
         pdu_keep1_s7[keep_index] <= (pdu_len_s6 > 7'd32) && (keep_index + 32 < pdu_len_s6);
@@ -253,8 +264,7 @@ module cvy_ing_eth_rec (
   reg frame_keyed;
   reg eth_closed;
 
-  wire first_beat;
-  wire [STAMP_W-1:0] start_stamp;
+  reg [STAMP_W-1:0] start_stamp;
   wire [FRAC_W-1:0] start_frac;
   wire length_bad;
   wire rx_error;
@@ -267,10 +277,16 @@ module cvy_ing_eth_rec (
   reg [CELL_W-1:0] pdu_mask1;
   wire [5:0] eth_rest;
   integer b;
+  integer stamp_bit;
 
-  assign first_beat = (beat_index_s7 == {INDEX_W{1'b0}});
-  assign start_stamp = first_beat ? beat_stamp_s7 : frame_start;
-  assign start_frac = first_beat ? beat_frac_s7 : frame_frac;
+  always @(*) begin
+    for (stamp_bit = 0; stamp_bit < STAMP_W; stamp_bit = stamp_bit + 1) begin
+      start_stamp[stamp_bit] = first_beat_stamp_s7[stamp_bit/STAMP_GROUP] ? beat_stamp_s7[stamp_bit] :
+          frame_start[stamp_bit];
+    end
+  end
+
+  assign start_frac = first_beat_frac_s7 ? beat_frac_s7 : frame_frac;
   assign length_bad = (frame_len_s7 < MIN_FRAME) || (frame_len_s7 > MAX_FRAME);
   assign rx_error = beat_user_s7;
   assign frame_reason = rx_error ? RSN_RX_ERROR : length_bad ? RSN_LENGTH :
@@ -322,11 +338,11 @@ module cvy_ing_eth_rec (
   assign want_end = beat_last_s7;
   assign want_any = beat_valid_s7 && (want_spec || want_key || want_cell || want_close || want_end);
 
-  assign eth_open_now = eth_open && !first_beat;
-  assign pdu_open_now = pdu_open && !first_beat;
-  assign keyed_now = frame_keyed && !first_beat;
-  assign closed_now = eth_closed && !first_beat;
-  assign shedding_now = shedding && !first_beat;
+  assign eth_open_now = eth_open && !first_beat_s7;
+  assign pdu_open_now = pdu_open && !first_beat_s7;
+  assign keyed_now = frame_keyed && !first_beat_s7;
+  assign closed_now = eth_closed && !first_beat_s7;
+  assign shedding_now = shedding && !first_beat_s7;
   assign shed_start = want_any && !shedding_now && (rec_free <= RESERVE);
   assign take = want_any && !shedding_now && !shed_start;
 
