@@ -469,12 +469,12 @@ the RTL with ``make equiv UNIT=<unit> EQ_NETLIST=<routed netlist>``.
      - 44.2 / 20.7
      - proved
    * - ``cvy_ing``
-     - 123,551
+     - 122,953
      - 65
-     - 46 %
+     - 45 %
      - every net, 0
-     - 77.5 / 454.7
-     - 55.9 / 10.8
+     - 43.0 / 450.4
+     - 55.9 / 11.6
      - proved
    * - ``cvy_mac``
      - 142,575

@@ -928,16 +928,16 @@ synthesis summary, macros included.
      - 96 s
      - 0.8 GB
    * - csr
-     - 53,075
+     - 51,494
      - ``test_reset_x``
      - passed
-     - 426 s
-     - 1.7 GB
+     - 376 s
+     - 1.6 GB
    * - csr
-     - 53,075
+     - 51,494
      - ``test_ethertype_not_tunnel``
      - passed
-     - 692 s
+     - 558 s
      - 1.7 GB
    * - lkp
      - 70,716
@@ -964,17 +964,17 @@ synthesis summary, macros included.
      - 1,279 s
      - 1.9 GB
    * - mac
-     - 121,600
+     - 130,006
      - ``test_reset_x``
      - passed
-     - 684 s
-     - 1.9 GB
+     - 402 s
+     - 2.1 GB
    * - mac
-     - 121,600
+     - 130,006
      - ``test_ethertype_not_tunnel``
      - passed
-     - 916 s
-     - 2.0 GB
+     - 606 s
+     - 2.2 GB
    * - rel
      - 205,904
      - ``test_reset_x``
@@ -988,15 +988,34 @@ synthesis summary, macros included.
      - 2,410 s
      - 4.6 GB
    * - sta
-     - 363,797
+     - 389,718
      - ``test_reset_x``
      - passed
-     - 1,679 s
-     - 5.3 GB
+     - 1,316 s
+     - 5.4 GB
+   * - sta
+     - 389,718
+     - ``test_ethertype_not_tunnel``
+     - passed
+     - 1,973 s
+     - 5.4 GB
+   * - egr
+     - 618,930
+     - ``test_reset_x``
+     - passed
+     - 2,146 s
+     - 9.4 GB
 
 A first ``rel`` run of ``test_ethertype_not_tunnel`` under a shortened
 limit (``GLS_TIMEOUT=2100``) was stopped and counted as failed, and the
-run in the table used the default limit. The order and state unit's
-netlist is of its RTL before the re-prediction change, and its
-``test_ethertype_not_tunnel`` run had not finished. The egress unit
-(``egr``, 640,428 cells) was not run.
+run in the table used the default limit. The rows of the MAC unit come
+from the netlist of the RTL of this release. Those of the order and state
+unit come from a netlist of its RTL of this release taken before the last
+MAC and ingress changes, which it does not contain. Those of the register
+unit and the egress come from a netlist taken before this release's changes
+of the counter bank, the order and state unit, the ingress and the MAC
+unit, so the register unit's rows are of its RTL before the counter bank
+change. The egress's ``test_ethertype_not_tunnel`` ran out of the machine's
+memory once, when other jobs ran beside it, and its second run was not
+finished when this table was written. The buffer, lookup, ingress and
+release rows are of earlier RTL.
