@@ -146,13 +146,12 @@ report.
 Latest figures
 --------------
 
-Taken with ``make synth`` on 2 threads, on the RTL of this release. The
-design misses 600 MHz at the slow corner by 254.1 ps, in the order and
-state unit, and by 26.1 ps in the ingress. Figures move between runs,
-because synthesis trades spare time for area until a path only just meets,
-and because nets of high fan-out are timed before any repair. The run
-before, on the RTL before the chained MAC requests, met with 3.2 ps to
-spare.
+Taken with ``make synth JOBS=3`` (820 s) on the RTL of this release. The
+design misses 600 MHz at the slow corner by 102.4 ps in the egress and by
+31.6 ps in the order and state unit. Figures move between runs, because
+synthesis trades spare time for area until a path only just meets, and
+because nets of high fan-out are timed before any repair. The table after
+the per-unit figures shows how far they moved on this release.
 
 .. list-table:: Design
    :header-rows: 1
@@ -160,21 +159,19 @@ spare.
    * - figure
      - value
    * - cells
-     - 1,555,515
+     - 1,569,142
    * - registers
-     - 378,620
+     - 381,244
    * - cell and macro area
-     - 528,370 um\ :sup:`2`
+     - 529,992 um\ :sup:`2`
    * - macros
      - 760: 452 ``fakeregfile_128x64``, 89 ``fakeregfile_32x46``,
        180 ``fakeregfile_64x64``, 22 ``fakeram7_2048x39``,
        16 ``fakeram7_256x256``, 1 ``fakeram7_128x64``
-   * - run time
-     - 1,251 s
    * - worst setup slack
-     - -254.1 ps
+     - -102.4 ps
    * - total negative slack
-     - -142,583.4 ps
+     - -11,077.2 ps
 
 .. list-table:: Setup slack per unit
    :header-rows: 1
@@ -186,73 +183,125 @@ spare.
      - failing
      - worst slack (ps)
    * - ``u_ing``
-     - 93,562
-     - 24,990
-     - 28,516
-     - 1
-     - -26.1
+     - 94,559
+     - 24,986
+     - 28,512
+     - 0
+     - 155.9
    * - ``u_buf``
-     - 11,175
+     - 11,656
      - 2,460
      - 15,458
      - 0
-     - 163.8
+     - 204.7
    * - ``u_lkp``
-     - 71,639
+     - 71,718
      - 17,945
      - 18,857
      - 0
-     - 125.0
+     - 255.9
    * - ``u_sta``
-     - 387,601
-     - 97,513
-     - 110,909
-     - 1,261
-     - -254.1
+     - 389,357
+     - 97,806
+     - 111,202
+     - 3
+     - -31.6
    * - ``u_mac``
-     - 120,480
-     - 20,477
-     - 22,102
+     - 128,832
+     - 22,810
+     - 24,429
      - 0
-     - 207.6
+     - 8.6
    * - ``u_rel``
-     - 200,260
+     - 200,956
      - 44,205
      - 64,728
      - 0
-     - 22.9
+     - 47.6
    * - ``u_egr``
-     - 618,930
+     - 618,680
      - 157,524
      - 158,782
-     - 0
-     - 24.1
+     - 201
+     - -102.4
    * - ``u_csr``
-     - 51,494
-     - 13,485
-     - 13,880
+     - 52,997
+     - 13,487
+     - 13,882
      - 0
-     - 94.1
+     - 13.4
    * - output and input ports
      -
      -
      - 2,019
      - 0
-     - 462.6
+     - 459.5
 
 The cell counts of the units do not add up to the total, because the buffer
 read mux and the port buffers of the top are counted only there.
 
-The failing paths of the order and state unit run from the head pointer of
-each reorder queue (``u_roq.head``) into the entry flags of its predictor
-(``u_pred.route``, ``no_bits``, ``live``, ``wait_flag`` and others),
-through 14 to 17 levels of logic: the retirement of the head entry clears
-those flags in the same cycle. The unit's own run meets with 0.7 ps on a
-neighbouring path, so the full-design run sizes this logic differently.
-Registering the retirement before it reaches the flags would take the head
-pointer off these paths. The ingress path is the phase logic of a store
-(``g_chan[*].u_chan.u_store.phase_from[*]``), which met with 3.2 ps in the
-run before and has 49.9 ps in the ingress's own run.
+The egress paths run from the output slot's valid flags
+(``g_eth[*].u_eth.u_out.slot_valid``) into the read of the beat FIFO's RAM
+(148 endpoints) and from a CAN transmitter's ``frame_open`` into its queue's
+priority fields, through only 10 to 11 levels of logic, so their delay is
+that of nets of high fan-out that the run did not buffer. The egress RTL
+has not changed since the runs below, in which the egress met. The order
+and state paths run from ``u_pred.found_wrapped_s3`` into the predictor's
+``failed`` and ``wait_flag`` flags.
+
+Each run below took the whole design, on the RTL named. Between runs on the
+same RTL of a unit its worst slack moved by up to 200 ps, which is why a
+fix was also judged by the unit's own run and its layout.
+
+.. list-table:: Full-design runs of this release (worst slack per unit, ps)
+   :header-rows: 1
+
+   * - RTL
+     - threads
+     - ing
+     - sta
+     - mac
+     - egr
+     - csr
+     - others
+   * - before the timing changes of this release
+     - 2
+     - -26.1
+     - -254.1
+     - 207.6
+     - 24.1
+     - 94.1
+     - 22.9 or more
+   * - order and state and first ingress change
+     - 2
+     - 45.2
+     - 67.8
+     - 50.5
+     - 11.1
+     - -67.5
+     - 86.8 or more
+   * - with the MAC latency change
+     - 2
+     - -155.5
+     - 4.1
+     - 103.8
+     - 11.0
+     - -32.2
+     - 97.3 or more
+   * - this release
+     - 3
+     - 155.9
+     - -31.6
+     - 8.6
+     - -102.4
+     - 13.4
+     - 47.6 or more
+
+The ingress path of the third run (``beat_index_s7`` through a decode with
+87 loads into the channel FIFO's count) and the register unit's counter
+bank loop of the second and third runs were mended at their cause, and each
+unit's own run and layout meet. The order and state unit's own run meets
+with 77.7 ps and its layout with 36.9 ps.
 
 Unit runs
 ---------
@@ -275,30 +324,30 @@ the full design, so its figures differ from the unit's row above.
      - 236.1
      - reference count sum into the free flag
    * - ``cvy_csr``
-     - 51,192
-     - 13,485
-     - 4.1
-     - drop log egress counts
+     - 52,018
+     - 13,487
+     - 22.8
+     - APB address into the counter bank's forward flags
    * - ``cvy_lkp``
      - 72,116
      - 17,945
      - 8.1
      - hashed key into the exact table's RAM address
    * - ``cvy_ing``
-     - 98,038
-     - 25,580
-     - 49.9
-     - ``g_chan[0]`` store phase logic
+     - 95,585
+     - 25,571
+     - 126.6
+     - a store's ``dead`` flag into the cell write data port
    * - ``cvy_mac``
-     - 120,795
-     - 20,678
-     - 24.9
-     - ``sta_mac_req_chan`` into the lane cell registers
+     - 129,750
+     - 22,946
+     - 72.7
+     - see the MAC unit's latency change below
    * - ``cvy_sta``
-     - 394,000
-     - 99,359
-     - 0.7
-     - retire pointer into the stale pick and ``wait_flag``
+     - 394,918
+     - 99,650
+     - 77.7
+     - state RAM read into ``value_s7``
    * - ``cvy_rel``
      - 241,908
      - 55,516
@@ -320,6 +369,17 @@ to 697.0 ps. The egress output stage is a two-entry queue with pointers of
 its own, the Ethernet descriptor request leaves from a register, the CAN
 queue's compare flags are registered a cycle earlier and the beat FIFO's
 stop flag is a register; its run went from -0.4 ps to 34.6 ps.
+
+In this release the order and state unit's re-prediction pick tests the
+commit grant a cycle early, so the head and retire pointers no longer reach
+the predictor's entry flags (0.7 ps before). The ingress store's phase
+register waits for its steps instead of the record pop, and the record
+stage's first-beat decode is registered in copies of bounded fan-out
+(49.9 ps before). The register unit's counter bank selects among sums
+through registered one-hot enables and adds with a carry select, so
+synthesis can no longer put one adder behind the forwarding select
+(4.1 ps before). The MAC unit's latency change moved its worst path
+(24.9 ps before).
 
 Layout
 ------
