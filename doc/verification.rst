@@ -1005,6 +1005,12 @@ synthesis summary, macros included.
      - passed
      - 2,146 s
      - 9.4 GB
+   * - egr
+     - 618,930
+     - ``test_ethertype_not_tunnel``
+     - passed
+     - 3,398 s
+     - 9.6 GB
 
 A first ``rel`` run of ``test_ethertype_not_tunnel`` under a shortened
 limit (``GLS_TIMEOUT=2100``) was stopped and counted as failed, and the
@@ -1015,7 +1021,7 @@ MAC and ingress changes, which it does not contain. Those of the register
 unit and the egress come from a netlist taken before this release's changes
 of the counter bank, the order and state unit, the ingress and the MAC
 unit, so the register unit's rows are of its RTL before the counter bank
-change. The egress's ``test_ethertype_not_tunnel`` ran out of the machine's
-memory once, when other jobs ran beside it, and its second run was not
-finished when this table was written. The buffer, lookup, ingress and
-release rows are of earlier RTL.
+change. A first run of the egress's ``test_ethertype_not_tunnel`` was
+stopped when other jobs beside it left the machine short of memory, and the
+row is that of the second run. The buffer, lookup, ingress and release rows
+are of earlier RTL.
