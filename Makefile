@@ -267,10 +267,11 @@ ci: lint elab test mutants
 
 .PHONY: mutants
 mutants: venv-ready
-	@$(call require,dv/mutants/mutants.tsv)
+	@$(call require,dv/mutants/mutants.tsv dv/known_failures.txt)
 	@start=$$(date +%s); status=0; \
 	$(VENV_PYTHON) scripts/mutants.py run --units "$(MUTANT_UNITS)" --seed $(SEED) --work $(BUILD)/mutants \
-	  --timeout $(RUN_TIMEOUT) --jobs $(JOBS) --error-pattern '$(SIM_ERROR_PATTERN)' || status=$$?; \
+	  --timeout $(RUN_TIMEOUT) --jobs $(JOBS) --error-pattern '$(SIM_ERROR_PATTERN)' \
+	  --known dv/known_failures.txt || status=$$?; \
 	echo "mutation runs: $$(( $$(date +%s) - start )) s"; \
 	exit $$status
 

@@ -240,7 +240,7 @@ def run_test(folder, test, args, timeout):
         environment["COCOTB_TEST_FILTER"] = rf"\.{narrow}$"
     with open(folder / "make.log", "w") as log:
         subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL, env=environment)
-    return judge(run_folder(folder, test), args.error_pattern)
+    return judge(run_folder(folder, test), args.error_pattern, results.read_known(args.known))
 
 
 # cocotb's line for a finished test, which is all that is left of the tests
@@ -249,9 +249,10 @@ VERDICT = re.compile(r"cocotb\.regression\s+(\S+) (passed|failed)\s*$")
 
 
 # Only a failed test kills: an assertion, a checker or the testbench's cycle
-# watchdog. A run that timed out, never started a test or ended without a
-# verdict on any test is no kill.
-def judge(run, error_pattern):
+# watchdog. A listed known failure kills only if it also fails on a check
+# its listing does not name. A run that timed out, never started a test or
+# ended without a verdict on any test is no kill.
+def judge(run, error_pattern, known):
     outcome = results.Run(run)
     if (run / "results.xml").is_file():
         results.read_results(outcome)
@@ -261,8 +262,10 @@ def judge(run, error_pattern):
             if match:
                 outcome.tests[match.group(1)] = "fail" if match.group(2) == "failed" else "pass"
     results.read_log(outcome, error_pattern, quiet=True)
-    if any(state == "fail" for state in outcome.tests.values()):
-        return "killed"
+    for name, state in outcome.tests.items():
+        check, _ = known.get((run.name, name), (None, None))
+        if state == "fail" and (check is None or results.unlisted(outcome.messages.get(name, []), check)):
+            return "killed"
     status = run / "sim.rc"
     if status.is_file() and status.read_text().strip() == "124":
         return "timeout"
@@ -502,6 +505,7 @@ def main():
     running.add_argument("--timeout", type=int, default=1800)
     running.add_argument("--jobs", type=int, default=2)
     running.add_argument("--error-pattern", required=True)
+    running.add_argument("--known", help="file of known failures, which kill only on a check they do not name")
     running.add_argument("--work", default="build/mutants", help="folder for the copies of the tree")
     running.add_argument("--proof-timeout", type=int, default=1800)
     running.set_defaults(handler=run)
