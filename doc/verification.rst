@@ -218,6 +218,10 @@ wall-clock limit of every row that names the test.
 A failed test kills the row, whether it was stopped by an assertion, a
 checker, a model comparison or the testbench's own cycle watchdog. A build
 error, a run that ends without a verdict and a wall-clock time-out do not.
+A test listed in ``dv/known_failures.txt`` counts as failed, in the
+baseline and in a row's run, only if it fails on a check that its listing
+does not name, as in ``make test``, so a unit testbench with a known
+failure still serves as the test of its rows.
 The results are written to the ``status`` column. The target fails if a
 row survived, failed to build or timed out, and reports the rows that are
 gone without failing on them.
