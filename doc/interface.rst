@@ -253,8 +253,9 @@ forms keys only for its PDUs. When the check fails, each PDU whose header
 passed it forms a key and is dropped as tunnel format, a PDU whose data
 runs past the frame's end included. The PDU whose header failed and every
 PDU after it form no key. When no PDU formed a key (a bad count, a wrong
-checksum, or a failure in the first header), the frame counts as one
-tunnel-format drop.
+checksum, or a failure in the first header), the frame counts as one drop
+at ingress, with its ingress reason in the same order (RX error, then
+length, then tunnel format).
 
 Keys
 ----
@@ -456,10 +457,11 @@ before its class is served, and a stalled port keeps a class queue's 32
 frames, the frame it is sending and at most that one frame fetched ahead. A
 frame that finds its queue full is dropped for that port as egress full. The
 port is paced to ``PORT_SPEED`` Gb/s: a frame of ``L`` bytes as sent
-(after padding) occupies ``(L + 24) * 8 / PORT_SPEED`` ns, counting the FCS
-and 20 bytes of preamble and gap, and the next frame does not start earlier.
-A new ``PORT_SPEED`` applies from the second cycle after the cycle that
-writes it, also to the rest of the time of a frame already started.
+(after padding) occupies ``(L + 24) * 8 / PORT_SPEED`` ns from up to one
+cycle before its first beat, counting the FCS and 20 bytes of preamble and
+gap, and the next frame does not start earlier. A new ``PORT_SPEED``
+applies from the third cycle after the cycle that writes it, also to the
+rest of the time of a frame already started.
 
 Tunnel packing
 ~~~~~~~~~~~~~~
