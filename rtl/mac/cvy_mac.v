@@ -52,7 +52,6 @@ module cvy_mac (
   localparam NUM_LANE = 20;
   localparam LANE_W = 5;
   localparam LANE_SPAN = 1 << LANE_W;
-  localparam CHAN_SPAN = 1 << CHAN_W;
   localparam LANES_PER_CHAN = 4;
   localparam BLK_IDX_W = 3;
   localparam OP_W = 2;
@@ -122,6 +121,8 @@ module cvy_mac (
   endfunction
 
   integer i;
+  integer m;
+  integer n;
   genvar l;
 
   // lane state
@@ -144,9 +145,8 @@ module cvy_mac (
   wire [NUM_CHAN*LANES_PER_CHAN-1:0] chan_free;
   wire [NUM_LANE-1:0] lane_pick;
   wire [NUM_LANE-1:0] req_onehot;
-  wire [LANE_W-1:0] chan_lane[0:CHAN_SPAN-1];
-  reg [LANE_W-1:0] turn_ahead;
-  wire [LANE_W-1:0] req_lane;
+  (* keep *) reg [NUM_LANE-1:0] turn_ahead_ring;
+  reg [LANE_W-1:0] req_lane;
   wire req_accept;
 
   generate
@@ -157,48 +157,49 @@ module cvy_mac (
     end
   endgenerate
 
-  // lane at s1 when the first cell of a request taken now can be in, if
-  // the buffer answers within READ_LATENCY cycles
+  // One-hot lane at s1 when the first cell of a request taken now can be
+  // in, if the buffer answers within READ_LATENCY cycles. The ring is the
+  // calendar ring turned by CELL_LEAD lanes and carries keep, or synthesis
+  // joins the two.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      turn_ahead <= (CALENDAR_LEAD + CELL_LEAD) % NUM_LANE;
-    end else if (turn_ahead == NUM_LANE - 1) begin
-      turn_ahead <= {LANE_W{1'b0}};
+      turn_ahead_ring <= {{(NUM_LANE - 1) {1'b0}}, 1'b1} << ((CALENDAR_LEAD + CELL_LEAD) % NUM_LANE);
     end else begin
-      turn_ahead <= turn_ahead + 1'b1;
+      turn_ahead_ring <= {turn_ahead_ring[NUM_LANE-2:0], turn_ahead_ring[NUM_LANE-1]};
     end
   end
 
   // The choice is made from registers alone for every channel, so the
-  // request's channel only selects it.
+  // request's channel only selects it. The channel's first lane in calendar
+  // order is the one whose turn is among the next five.
   generate
     for (l = 0; l < NUM_CHAN; l = l + 1) begin : g_pick
       wire [LANES_PER_CHAN-1:0] free;
-      wire [1:0] first;
-      wire [2*LANES_PER_CHAN-1:0] free_twice;
-      wire [LANES_PER_CHAN-2:0] rotated;
-      wire [1:0] step;
-      wire [1:0] pick;
-      localparam [LANE_W-1:0] BASE = l;
+      wire [LANES_PER_CHAN-1:0] first;
+      wire [LANES_PER_CHAN-1:0] pick;
       genvar j;
+      genvar k;
 
       assign free = chan_free[l*LANES_PER_CHAN+:LANES_PER_CHAN];
-      assign first = {1'b0, turn_ahead > l} + {1'b0, turn_ahead > l + 5} + {1'b0, turn_ahead > l + 10} +
-          {1'b0, turn_ahead > l + 15};
-      assign free_twice = {free, free};
-      assign rotated = free_twice[{1'b0, first}+:LANES_PER_CHAN-1];
-      assign step = rotated[0] ? 2'd0 : rotated[1] ? 2'd1 : rotated[2] ? 2'd2 : 2'd3;
-      assign pick = first + step;
 
-      for (j = 0; j < LANES_PER_CHAN; j = j + 1) begin : g_lane
-        assign lane_pick[l+5*j] = free[j] & (pick == j);
+      for (j = 0; j < LANES_PER_CHAN; j = j + 1) begin : g_first
+        wire [NUM_CHAN-1:0] turns;
+
+        for (k = 0; k < NUM_CHAN; k = k + 1) begin : g_turn
+          assign turns[k] = turn_ahead_ring[(l+5*j+NUM_LANE-k)%NUM_LANE];
+        end
+
+        assign first[j] = |turns;
       end
 
-      assign chan_lane[l] = BASE + {1'b0, pick, 2'b00} + {3'b000, pick};
-    end
-
-    for (l = NUM_CHAN; l < CHAN_SPAN; l = l + 1) begin : g_pick_pad
-      assign chan_lane[l] = {LANE_W{1'b0}};
+      // first free lane from the first one on, in calendar order
+      for (j = 0; j < LANES_PER_CHAN; j = j + 1) begin : g_lane
+        assign pick[j] = free[j] & (first[j] |
+            first[(j+3)%4] & ~free[(j+3)%4] |
+            first[(j+2)%4] & ~free[(j+2)%4] & ~free[(j+3)%4] |
+            first[(j+1)%4] & ~free[(j+1)%4] & ~free[(j+2)%4] & ~free[(j+3)%4]);
+        assign lane_pick[l+5*j] = pick[j];
+      end
     end
   endgenerate
 
@@ -210,7 +211,13 @@ module cvy_mac (
     end
   endgenerate
 
-  assign req_lane = chan_lane[sta_mac_req_chan];
+  always @(*) begin
+    req_lane = {LANE_W{1'b0}};
+    for (m = 0; m < NUM_LANE; m = m + 1) begin
+      req_lane = req_lane | ({LANE_W{req_onehot[m]}} & m[LANE_W-1:0]);
+    end
+  end
+
   assign req_accept = |req_onehot;
 
   // a1: lengths against the profile, key read
@@ -260,8 +267,10 @@ module cvy_mac (
 
   // the request's entry stays with its lane until the lane is taken again
   always @(posedge clk) begin
-    if (req_accept) begin
-      lane_entry[req_lane] <= sta_mac_req_tag[ROQ_IDX_W-1:0];
+    for (i = 0; i < NUM_LANE; i = i + 1) begin
+      if (req_onehot[i]) begin
+        lane_entry[i] <= sta_mac_req_tag[ROQ_IDX_W-1:0];
+      end
     end
   end
 
@@ -490,6 +499,7 @@ module cvy_mac (
 
   // calendar: the lane at s1 issues CALENDAR_LEAD cycles later
   reg [LANE_W-1:0] calendar;
+  (* keep *) reg [NUM_LANE-1:0] calendar_ring;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -498,6 +508,17 @@ module cvy_mac (
       calendar <= {LANE_W{1'b0}};
     end else begin
       calendar <= calendar + 1'b1;
+    end
+  end
+
+  // The binary count addresses the lane memories. The lane registers are
+  // read and written through the ring, so no decode of the count sits
+  // between their outputs and inputs.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      calendar_ring <= {{(NUM_LANE - 1) {1'b0}}, 1'b1} << CALENDAR_LEAD;
+    end else begin
+      calendar_ring <= {calendar_ring[NUM_LANE-2:0], calendar_ring[NUM_LANE-1]};
     end
   end
 
@@ -512,52 +533,55 @@ module cvy_mac (
   assign mac_key_ready = ~key_pending & ~key_in_flight;
 
   // s1: what the lane does in this slot
-  wire ready_s1;
-  wire [BLK_IDX_W-1:0] block_s1;
-  wire last_s1;
+  reg ready_s1;
+  reg error_s1;
+  reg [BLK_IDX_W-1:0] block_s1;
+  reg last_s1;
   reg [OP_W-1:0] op_s1;
 
-  wire error_s1;
-
-  // lane state, padded to a power of two for the slot's lane index
-  wire [LANE_SPAN-1:0] lane_ready;
-  wire [LANE_SPAN-1:0] lane_error_span;
-  wire [LANE_SPAN*BLK_IDX_W-1:0] lane_block_span;
-  wire [LANE_SPAN*BLK_IDX_W-1:0] lane_final_span;
-  wire [LANE_SPAN*BLK_IDX_W-1:0] lane_fresh_block_span;
-  wire plain_next_s1;
+  // lane state, each lane on its own registers
+  wire [NUM_LANE-1:0] lane_ready;
+  wire [NUM_LANE-1:0] lane_last;
+  wire [NUM_LANE-1:0] lane_plain_next;
+  wire [NUM_LANE-1:0] lane_issue;
 
   generate
+    for (l = 0; l < NUM_LANE; l = l + 1) begin : g_lane_state
+      // Blocks before the freshness bytes go as soon as the cell they read
+      // is in, the first two of a PDU without its second cell. The others
+      // wait for the candidate, which comes only after every cell.
+      assign lane_ready[l] = lane_busy[l] & lane_setup[l] & (lane_cand[l] | (lane_plain[l] & lane_cell0[l] &
+          (lane_cell1[l] | ~lane_two_cells[l] | (lane_block[l] < 3'd2))));
+      assign lane_last[l] = (lane_block[l] == lane_blocks[l] - 1'b1);
+
+      // the lane's next block holds no freshness byte
+      assign lane_plain_next[l] = (lane_block[l] + 1'b1 < lane_fresh_block[l]);
+
+      assign lane_issue[l] = calendar_ring[l] & ~key_pending & lane_ready[l] & ~lane_error[l];
+    end
+
     for (l = 0; l < LANE_SPAN; l = l + 1) begin : g_lane_span
       if (l < NUM_LANE) begin : g_lane
-        // Blocks before the freshness bytes go as soon as the cell they read
-        // is in, the first two of a PDU without its second cell. The others
-        // wait for the candidate, which comes only after every cell.
-        assign lane_ready[l] = lane_busy[l] & lane_setup[l] & (lane_cand[l] | (lane_plain[l] & lane_cell0[l] &
-            (lane_cell1[l] | ~lane_two_cells[l] | (lane_block[l] < 3'd2))));
-        assign lane_error_span[l] = lane_error[l];
         assign lane_two_cells_span[l] = lane_two_cells[l];
-        assign lane_block_span[l*BLK_IDX_W+:BLK_IDX_W] = lane_block[l];
-        assign lane_final_span[l*BLK_IDX_W+:BLK_IDX_W] = lane_blocks[l] - 1'b1;
-        assign lane_fresh_block_span[l*BLK_IDX_W+:BLK_IDX_W] = lane_fresh_block[l];
       end else begin : g_pad
-        assign lane_ready[l] = 1'b0;
-        assign lane_error_span[l] = 1'b0;
         assign lane_two_cells_span[l] = 1'b0;
-        assign lane_block_span[l*BLK_IDX_W+:BLK_IDX_W] = {BLK_IDX_W{1'b0}};
-        assign lane_final_span[l*BLK_IDX_W+:BLK_IDX_W] = {BLK_IDX_W{1'b0}};
-        assign lane_fresh_block_span[l*BLK_IDX_W+:BLK_IDX_W] = {BLK_IDX_W{1'b0}};
       end
     end
   endgenerate
 
-  assign ready_s1 = lane_ready[lane_s1];
-  assign error_s1 = lane_error_span[lane_s1];
-  assign block_s1 = lane_block_span[lane_s1*BLK_IDX_W+:BLK_IDX_W];
-  assign last_s1 = (block_s1 == lane_final_span[lane_s1*BLK_IDX_W+:BLK_IDX_W]);
-
-  // the lane's next block holds no freshness byte
-  assign plain_next_s1 = (block_s1 + 1'b1 < lane_fresh_block_span[lane_s1*BLK_IDX_W+:BLK_IDX_W]);
+  // the slot's lane, selected by the ring
+  always @(*) begin
+    ready_s1 = 1'b0;
+    error_s1 = 1'b0;
+    block_s1 = {BLK_IDX_W{1'b0}};
+    last_s1  = 1'b0;
+    for (n = 0; n < NUM_LANE; n = n + 1) begin
+      ready_s1 = ready_s1 | (calendar_ring[n] & lane_ready[n]);
+      error_s1 = error_s1 | (calendar_ring[n] & lane_error[n]);
+      block_s1 = block_s1 | ({BLK_IDX_W{calendar_ring[n]}} & lane_block[n]);
+      last_s1  = last_s1 | (calendar_ring[n] & lane_last[n]);
+    end
+  end
 
   // a key load takes the slot from its lane, which issues one turn later
   always @(*) begin
@@ -606,16 +630,18 @@ module cvy_mac (
       if (release_s6) begin
         lane_busy[key_rd_lane_s6] <= 1'b0;
       end
-      if (op_s1 == OP_BLOCK) begin
-        lane_block[lane_s1] <= block_s1 + 1'b1;
-        lane_plain[lane_s1] <= plain_next_s1;
-      end
-      if (req_accept) begin
-        lane_busy[req_lane]  <= 1'b1;
-        lane_setup[req_lane] <= 1'b0;
-        lane_cell0[req_lane] <= 1'b0;
-        lane_cell1[req_lane] <= 1'b0;
-        lane_cand[req_lane]  <= 1'b0;
+      for (i = 0; i < NUM_LANE; i = i + 1) begin
+        if (lane_issue[i]) begin
+          lane_block[i] <= lane_block[i] + 1'b1;
+          lane_plain[i] <= lane_plain_next[i];
+        end
+        if (req_onehot[i]) begin
+          lane_busy[i]  <= 1'b1;
+          lane_setup[i] <= 1'b0;
+          lane_cell0[i] <= 1'b0;
+          lane_cell1[i] <= 1'b0;
+          lane_cand[i]  <= 1'b0;
+        end
       end
       if (alloc_a2) begin
         lane_setup[lane_a2] <= 1'b1;

@@ -31,6 +31,8 @@ module cvy_mac_chk (
     op_s1,
     lane_s1,
     block_s1,
+    calendar_ring,
+    turn_ahead_ring,
     alloc_a1,
     chain_a1,
     source_match_a1
@@ -74,6 +76,8 @@ module cvy_mac_chk (
   input logic [1:0] op_s1;
   input logic [LANE_W-1:0] lane_s1;
   input logic [2:0] block_s1;
+  input logic [NUM_LANE-1:0] calendar_ring;
+  input logic [NUM_LANE-1:0] turn_ahead_ring;
   input logic alloc_a1;
   input logic chain_a1;
   input logic [NUM_LANE-1:0] source_match_a1;
@@ -253,6 +257,15 @@ module cvy_mac_chk (
   a_calendar_source :
   assert property (lane_s1 == ((cycle + 7) % NUM_LANE))
   else $error("slot pipeline out of step with the calendar");
+
+  // rings in step with the binary count
+  a_calendar_ring :
+  assert property (calendar_ring == NUM_LANE'(1) << lane_s1)
+  else $error("calendar ring %05h with the slot at lane %0d", $sampled(calendar_ring), $sampled(lane_s1));
+
+  a_turn_ahead_ring :
+  assert property (turn_ahead_ring == NUM_LANE'(1) << ((lane_s1 + 10) % NUM_LANE))
+  else $error("turn ring %05h with the slot at lane %0d", $sampled(turn_ahead_ring), $sampled(lane_s1));
 
   // a key load never ends a lane's PDU
   a_load_tag :
