@@ -77,6 +77,7 @@ module cvy_egr_can (
   wire [CELL_IDX_W-1:0] enq_handle;
 
   wire pop;
+  wire free_next;
   wire head_valid;
   wire [CAN_PRIO_W-1:0] head_prio;
   wire [CELL_IDX_W-1:0] head_handle;
@@ -101,6 +102,7 @@ module cvy_egr_can (
       .in_prio(enq_prio),
       .in_handle(enq_handle),
       .pop(pop),
+      .free_next(free_next),
       .head_valid(head_valid),
       .head_prio(head_prio),
       .head_handle(head_handle),
@@ -115,6 +117,7 @@ module cvy_egr_can (
       .head_prio(head_prio),
       .head_handle(head_handle),
       .pop(pop),
+      .free_next(free_next),
       .desc_req_valid(desc_req_valid),
       .desc_req_ready(desc_req_ready),
       .desc_req_handle(desc_req_handle),

@@ -5,6 +5,7 @@ module cvy_egr_can_queue (
     in_prio,
     in_handle,
     pop,
+    free_next,
     head_valid,
     head_prio,
     head_handle,
@@ -14,11 +15,16 @@ module cvy_egr_can_queue (
 
   `include "cvy_defs.vh"
 
-  localparam ENTRY_BITS = CAN_PRIO_W + CELL_IDX_W;
-  localparam LOW_W = CAN_PRIO_W / 2;
-  localparam HIGH_W = CAN_PRIO_W - LOW_W;
-  localparam FLAG_BITS = 3;
-  localparam SLOT_BITS = FLAG_BITS + ENTRY_BITS;
+  localparam GROUP_ENTRIES = 4;
+  localparam GROUPS = CANQ_DEPTH / GROUP_ENTRIES;
+  localparam COPIES = 3;
+  localparam LE_BIT = 0;
+  localparam VALID_BIT = 1;
+  localparam HANDLE_LSB = 2;
+  localparam PRIO_LSB = HANDLE_LSB + CELL_IDX_W;
+  localparam SLOT_BITS = PRIO_LSB + CAN_PRIO_W;
+  localparam COPY_BITS = (SLOT_BITS + COPIES - 1) / COPIES;
+  localparam TOP = CANQ_DEPTH - 1;
 
   input clk;
   input rst_n;
@@ -26,6 +32,7 @@ module cvy_egr_can_queue (
   input [CAN_PRIO_W-1:0] in_prio;
   input [CELL_IDX_W-1:0] in_handle;
   input pop;
+  input free_next;
   output head_valid;
   output [CAN_PRIO_W-1:0] head_prio;
   output [CELL_IDX_W-1:0] head_handle;
@@ -37,11 +44,6 @@ module cvy_egr_can_queue (
   reg [CANQ_DEPTH*CAN_PRIO_W-1:0] q_prio;
   reg [CANQ_DEPTH*CELL_IDX_W-1:0] q_handle;
 
-  // halves of the compare of each entry against in_prio_s2
-  reg [CANQ_DEPTH-1:0] high_lt_s2;
-  reg [CANQ_DEPTH-1:0] high_eq_s2;
-  reg [CANQ_DEPTH-1:0] low_le_s2;
-
   reg in_valid_s1;
   reg [CAN_PRIO_W-1:0] in_prio_s1;
   reg [CELL_IDX_W-1:0] in_handle_s1;
@@ -49,12 +51,34 @@ module cvy_egr_can_queue (
   reg in_valid_s2;
   reg [CAN_PRIO_W-1:0] in_prio_s2;
   reg [CELL_IDX_W-1:0] in_handle_s2;
-  reg [FLAG_BITS-1:0] in_flags_s2;
 
-  wire [CANQ_DEPTH-1:0] le_s2;
-  wire ins_s2;
+  // Every entry loads its next slot under registered one-hot selects, one
+  // copy per third of the slot, decided a cycle ahead. The pop, the full
+  // queue and the s1 entry reach that decision through copies of their
+  // sources, one per group of four entries, so that no select net fans out
+  // to the whole queue. The copies carry keep, or synthesis joins them.
+  (* keep *) reg [CANQ_DEPTH*COPIES-1:0] take_here;
+  (* keep *) reg [CANQ_DEPTH*COPIES-1:0] take_new;
+  (* keep *) reg [TOP*COPIES-1:0] take_above;
+  (* keep *) reg [TOP*COPIES-1:0] take_below;
 
-  // input register
+  (* keep *) reg [GROUPS*CAN_PRIO_W-1:0] key_s1;
+  (* keep *) reg [GROUPS-1:0] new_le_s2;
+  (* keep *) reg [GROUPS-1:0] pop_copy;
+  (* keep *) reg [GROUPS-1:0] head_copy;
+  (* keep *) reg [GROUPS-1:0] last_copy;
+  (* keep *) reg [GROUPS-1:0] below_last_copy;
+  (* keep *) reg [GROUPS-1:0] s2_copy;
+
+  wire [CAN_PRIO_W-1:0] in_key;
+  wire [CANQ_DEPTH*SLOT_BITS-1:0] slot;
+  wire [CANQ_DEPTH*SLOT_BITS-1:0] slot_next;
+  wire [CANQ_DEPTH+1:0] run_next;
+  wire [GROUPS-1:0] pop_next;
+  wire [GROUPS-1:0] full_next;
+  wire [GROUPS-1:0] hold_next;
+
+  // input stages
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_valid_s1 <= 1'b0;
@@ -65,134 +89,167 @@ module cvy_egr_can_queue (
     end
   end
 
+  // An empty s1 compares as the largest value, so every valid entry counts
+  // as at or below it and nothing moves but for a pop.
+  assign in_key = in_prio | {CAN_PRIO_W{~in_valid}};
+
   always @(posedge clk) begin
     in_prio_s1   <= in_prio;
     in_handle_s1 <= in_handle;
     in_prio_s2   <= in_prio_s1;
     in_handle_s2 <= in_handle_s1;
+    key_s1       <= {GROUPS{in_key}};
+    new_le_s2    <= {GROUPS{in_prio_s1 <= in_key}};
   end
-
-  // The compare is split in halves, and the half results are registered
-  // with the entry they belong to, so they move with the queue when it
-  // shifts at the end of this cycle. The s2 entry that goes in at the same
-  // time brings its own compare against in_prio_s1.
-  function [FLAG_BITS-1:0] half_compare;
-    input [CAN_PRIO_W-1:0] entry_prio;
-    input [CAN_PRIO_W-1:0] value;
-    begin
-      half_compare = {
-        entry_prio[LOW_W+:HIGH_W] < value[LOW_W+:HIGH_W],
-        entry_prio[LOW_W+:HIGH_W] == value[LOW_W+:HIGH_W],
-        entry_prio[0+:LOW_W] <= value[0+:LOW_W]
-      };
-    end
-  endfunction
-
-  // The s2 entry's own flags are taken a cycle early, against the input
-  // port, so in_prio_s1 only reaches the compares of the queue entries.
-  always @(posedge clk) begin
-    in_flags_s2 <= half_compare(in_prio_s1, in_prio);
-  end
-
-  // Entries at or below in_prio_s2, a run from the head. With nothing in s2
-  // the run is forced to the whole queue, so only a pop moves entries and
-  // in_valid_s2 is kept off the wide selects below.
-  assign le_s2 = q_valid & (high_lt_s2 | (high_eq_s2 & low_le_s2));
 
   // insert or drop
-  assign ins_s2 = in_valid_s2 & (~q_valid[CANQ_DEPTH-1] | pop);
-  assign drop_valid = in_valid_s2 & q_valid[CANQ_DEPTH-1] & ~pop;
+  assign drop_valid  = in_valid_s2 & q_valid[TOP] & ~pop;
   assign drop_handle = in_handle_s2;
 
-  // slots: compare flags, priority, handle
-  wire [(CANQ_DEPTH+1)*SLOT_BITS-1:0] slot_ext;
-  wire [CANQ_DEPTH+1:0] le_ext;
-  wire [SLOT_BITS-1:0] new_slot;
-
-  assign new_slot = {in_flags_s2, in_prio_s2, in_handle_s2};
-  assign le_ext   = {1'b0, le_s2, 1'b1};
-
+  // slots: priority, handle, valid, compare against s1
   genvar g;
+  genvar b;
   generate
     for (g = 0; g < CANQ_DEPTH; g = g + 1) begin : g_slot
-      assign slot_ext[g*SLOT_BITS+:SLOT_BITS] = {
-        half_compare(q_prio[g*CAN_PRIO_W+:CAN_PRIO_W], in_prio_s1),
+      assign slot[g*SLOT_BITS+:SLOT_BITS] = {
         q_prio[g*CAN_PRIO_W+:CAN_PRIO_W],
-        q_handle[g*CELL_IDX_W+:CELL_IDX_W]
+        q_handle[g*CELL_IDX_W+:CELL_IDX_W],
+        q_valid[g],
+        q_prio[g*CAN_PRIO_W+:CAN_PRIO_W] <= key_s1[(g/GROUP_ENTRIES)*CAN_PRIO_W+:CAN_PRIO_W]
       };
     end
   endgenerate
 
-  assign slot_ext[CANQ_DEPTH*SLOT_BITS+:SLOT_BITS] = slot_ext[(CANQ_DEPTH-1)*SLOT_BITS+:SLOT_BITS];
-
-  // pop picks one of the two outcomes last, because it reaches every bit of
-  // the queue.
-  // le_ext[j+1] is le_s2[j], le_ext[0] stands for the slot before the head
+  // next occupancy and pop, per group
   generate
-    for (g = 0; g < CANQ_DEPTH; g = g + 1) begin : g_entry
-      reg  [SLOT_BITS-1:0] stay_slot;
-      reg  [SLOT_BITS-1:0] pop_slot;
-      wire [SLOT_BITS-1:0] next_slot;
-      wire [SLOT_BITS-1:0] below;
-      wire [SLOT_BITS-1:0] here;
-      wire [SLOT_BITS-1:0] above;
-
-      if (g == 0) begin : g_head
-        assign below = slot_ext[0+:SLOT_BITS];
-      end else begin : g_body
-        assign below = slot_ext[(g-1)*SLOT_BITS+:SLOT_BITS];
-      end
-      assign here  = slot_ext[g*SLOT_BITS+:SLOT_BITS];
-      assign above = slot_ext[(g+1)*SLOT_BITS+:SLOT_BITS];
-
-      // no pop: the new entry goes after the run
-      always @(*) begin
-        if (q_valid[CANQ_DEPTH-1] || le_ext[g+1]) begin
-          stay_slot = here;
-        end else if (le_ext[g]) begin
-          stay_slot = new_slot;
-        end else begin
-          stay_slot = below;
-        end
-      end
-
-      // pop: the head leaves and the run is one shorter
-      always @(*) begin
-        if (le_ext[g+2]) begin
-          pop_slot = above;
-        end else if (le_ext[g+1] || (g == 0)) begin
-          pop_slot = new_slot;
-        end else begin
-          pop_slot = here;
-        end
-      end
-
-      assign next_slot = pop ? pop_slot : stay_slot;
-
-      always @(posedge clk) begin
-        high_lt_s2[g] <= next_slot[ENTRY_BITS+2] | ~in_valid_s1;
-        high_eq_s2[g] <= next_slot[ENTRY_BITS+1];
-        low_le_s2[g] <= next_slot[ENTRY_BITS];
-        q_prio[g*CAN_PRIO_W+:CAN_PRIO_W] <= next_slot[CELL_IDX_W+:CAN_PRIO_W];
-        q_handle[g*CELL_IDX_W+:CELL_IDX_W] <= next_slot[0+:CELL_IDX_W];
-      end
+    for (g = 0; g < GROUPS; g = g + 1) begin : g_group
+      assign pop_next[g]  = (head_copy[g] | s2_copy[g]) & free_next;
+      assign full_next[g] = pop_copy[g] ? (last_copy[g] & s2_copy[g]) :
+          (last_copy[g] | (below_last_copy[g] & s2_copy[g]));
+      assign hold_next[g] = ~pop_next[g] & full_next[g];
     end
   endgenerate
 
-  // occupancy
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      q_valid <= {CANQ_DEPTH{1'b0}};
+      pop_copy <= {GROUPS{1'b0}};
+      head_copy <= {GROUPS{1'b0}};
+      last_copy <= {GROUPS{1'b0}};
+      below_last_copy <= {GROUPS{1'b0}};
+      s2_copy <= {GROUPS{1'b0}};
     end else begin
-      case ({
-        ins_s2, pop
-      })
-        2'b10:   q_valid <= {q_valid[CANQ_DEPTH-2:0], 1'b1};
-        2'b01:   q_valid <= {1'b0, q_valid[CANQ_DEPTH-1:1]};
-        default: q_valid <= q_valid;
-      endcase
+      pop_copy <= pop_next;
+      head_copy <= {GROUPS{slot_next[VALID_BIT]}};
+      last_copy <= {GROUPS{slot_next[TOP*SLOT_BITS+VALID_BIT]}};
+      below_last_copy <= {GROUPS{slot_next[(TOP-1)*SLOT_BITS+VALID_BIT]}};
+      s2_copy <= {GROUPS{in_valid_s1}};
     end
   end
+
+  // Next cycle's run of entries at or below in_prio_s1, from the head. A
+  // full queue that will not pop holds, so its run is forced whole.
+  // run_next[g+1] belongs to entry g, run_next[0] to the slot before the head
+  assign run_next[0] = 1'b1;
+  assign run_next[CANQ_DEPTH+1] = 1'b0;
+
+  generate
+    for (g = 0; g < CANQ_DEPTH; g = g + 1) begin : g_entry
+      localparam GROUP = g / GROUP_ENTRIES;
+      wire [COPIES-1:0] use_above;
+      wire [COPIES-1:0] use_below;
+      wire [SLOT_BITS-1:0] above;
+      wire [SLOT_BITS-1:0] below;
+      wire [SLOT_BITS-1:0] here;
+      wire [SLOT_BITS-1:0] next_slot;
+      wire [SLOT_BITS-1:0] new_slot;
+      wire run_above;
+      wire run_here;
+      wire run_below;
+      wire pop_here;
+
+      assign here = slot[g*SLOT_BITS+:SLOT_BITS];
+      assign new_slot = {in_prio_s2, in_handle_s2, s2_copy[GROUP], new_le_s2[GROUP]};
+
+      if (g < TOP) begin : g_above
+        assign above = slot[(g+1)*SLOT_BITS+:SLOT_BITS];
+        assign use_above = take_above[g*COPIES+:COPIES];
+      end else begin : g_top
+        assign above = {SLOT_BITS{1'b0}};
+        assign use_above = {COPIES{1'b0}};
+      end
+
+      if (g > 0) begin : g_below
+        assign below = slot[(g-1)*SLOT_BITS+:SLOT_BITS];
+        assign use_below = take_below[(g-1)*COPIES+:COPIES];
+      end else begin : g_head
+        assign below = {SLOT_BITS{1'b0}};
+        assign use_below = {COPIES{1'b0}};
+      end
+
+      // one-hot slot select
+      for (b = 0; b < SLOT_BITS; b = b + 1) begin : g_bit
+        localparam COPY = b / COPY_BITS;
+        assign next_slot[b] = (use_above[COPY] & above[b]) | (take_here[g*COPIES+COPY] & here[b]) |
+            (use_below[COPY] & below[b]) | (take_new[g*COPIES+COPY] & new_slot[b]);
+      end
+
+      assign slot_next[g*SLOT_BITS+:SLOT_BITS] = next_slot;
+      assign run_next[g+1] = hold_next[GROUP] | (next_slot[VALID_BIT] & next_slot[LE_BIT]);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          q_valid[g] <= 1'b0;
+        end else begin
+          q_valid[g] <= next_slot[VALID_BIT];
+        end
+      end
+
+      always @(posedge clk) begin
+        q_prio[g*CAN_PRIO_W+:CAN_PRIO_W]   <= next_slot[PRIO_LSB+:CAN_PRIO_W];
+        q_handle[g*CELL_IDX_W+:CELL_IDX_W] <= next_slot[HANDLE_LSB+:CELL_IDX_W];
+      end
+
+      // selects for the next cycle
+      // pop: the head leaves and the run is one shorter
+      // no pop: the new entry goes after the run
+      assign run_above = run_next[g+2];
+      assign run_here  = run_next[g+1];
+      assign run_below = run_next[g];
+      assign pop_here  = pop_next[GROUP];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          take_here[g*COPIES+:COPIES] <= {COPIES{1'b0}};
+          take_new[g*COPIES+:COPIES]  <= {COPIES{g == 0}};
+        end else begin
+          take_here[g*COPIES+:COPIES] <= {COPIES{pop_here ? (~run_above & ~run_here & (g != 0)) :
+              run_here}};
+          take_new[g*COPIES+:COPIES] <= {COPIES{pop_here ? (~run_above & (run_here | (g == 0))) :
+              (~run_here & run_below)}};
+        end
+      end
+
+      if (g < TOP) begin : g_take_above
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            take_above[g*COPIES+:COPIES] <= {COPIES{1'b0}};
+          end else begin
+            take_above[g*COPIES+:COPIES] <= {COPIES{pop_here & run_above}};
+          end
+        end
+      end
+
+      if (g > 0) begin : g_take_below
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            take_below[(g-1)*COPIES+:COPIES] <= {COPIES{1'b1}};
+          end else begin
+            take_below[(g-1)*COPIES+:COPIES] <= {COPIES{~pop_here & ~run_below}};
+          end
+        end
+      end
+    end
+  endgenerate
 
   assign head_valid  = q_valid[0];
   assign head_prio   = q_prio[0+:CAN_PRIO_W];

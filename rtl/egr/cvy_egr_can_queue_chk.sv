@@ -10,17 +10,26 @@ module cvy_egr_can_queue_chk (
     in_valid_s2,
     in_prio_s2,
     in_handle_s2,
-    in_flags_s2,
-    le_s2,
-    ins_s2,
+    new_le_s2,
+    key_s1,
+    take_here,
+    take_new,
+    take_above,
+    take_below,
+    pop_copy,
+    head_copy,
+    last_copy,
+    below_last_copy,
+    s2_copy,
     drop_valid
 );
 
   `include "cvy_defs.vh"
 
-  localparam LOW_W = CAN_PRIO_W / 2;
-  localparam HIGH_W = CAN_PRIO_W - LOW_W;
-  localparam FLAG_BITS = 3;
+  localparam GROUP_ENTRIES = 4;
+  localparam GROUPS = CANQ_DEPTH / GROUP_ENTRIES;
+  localparam COPIES = 3;
+  localparam TOP = CANQ_DEPTH - 1;
 
   input logic clk;
   input logic rst_n;
@@ -33,9 +42,17 @@ module cvy_egr_can_queue_chk (
   input logic in_valid_s2;
   input logic [CAN_PRIO_W-1:0] in_prio_s2;
   input logic [CELL_IDX_W-1:0] in_handle_s2;
-  input logic [FLAG_BITS-1:0] in_flags_s2;
-  input logic [CANQ_DEPTH-1:0] le_s2;
-  input logic ins_s2;
+  input logic [GROUPS-1:0] new_le_s2;
+  input logic [GROUPS*CAN_PRIO_W-1:0] key_s1;
+  input logic [CANQ_DEPTH*COPIES-1:0] take_here;
+  input logic [CANQ_DEPTH*COPIES-1:0] take_new;
+  input logic [TOP*COPIES-1:0] take_above;
+  input logic [TOP*COPIES-1:0] take_below;
+  input logic [GROUPS-1:0] pop_copy;
+  input logic [GROUPS-1:0] head_copy;
+  input logic [GROUPS-1:0] last_copy;
+  input logic [GROUPS-1:0] below_last_copy;
+  input logic [GROUPS-1:0] s2_copy;
   input logic drop_valid;
 
   function automatic logic [CAN_PRIO_W-1:0] prio_at(int i);
@@ -74,26 +91,72 @@ module cvy_egr_can_queue_chk (
   a_sorted :
   assert property (@(posedge clk) disable iff (!rst_n) sorted(q_valid, q_prio));
 
-  // pipelined compare matches the queue it is applied to
-  a_le_current :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid_s2 |-> le_s2 == le_direct(
-      q_valid, q_prio, in_prio_s2
-  ));
+  // The source each entry takes at this edge, from the insert position.
+  // Codes: 0 here, 1 new, 2 above, 3 below.
+  function automatic logic [1:0] source(logic [CANQ_DEPTH-1:0] valid,
+                                        logic [CANQ_DEPTH*CAN_PRIO_W-1:0] prio,
+                                        logic [CAN_PRIO_W-1:0] value, logic insert, logic take,
+                                        int entry);
+    int count;
+    int place;
+    count = $countones(valid);
+    place = insert ? $countones(le_direct(valid, prio, value)) : count;
+    if (take) begin
+      if (place > 0) place = place - 1;
+      if (entry < place) return 2'd2;
+      if (entry == place) return 2'd1;
+      return 2'd0;
+    end
+    if (count == CANQ_DEPTH || entry < place) return 2'd0;
+    if (entry == place) return 2'd1;
+    return 2'd3;
+  endfunction
 
-  // flags of the s2 entry, taken a cycle early, against the s1 entry
-  a_flags_s2 :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid_s2 && in_valid_s1 |-> in_flags_s2 == {
-      in_prio_s2[LOW_W+:HIGH_W] < in_prio_s1[LOW_W+:HIGH_W],
-      in_prio_s2[LOW_W+:HIGH_W] == in_prio_s1[LOW_W+:HIGH_W],
-      in_prio_s2[0+:LOW_W] <= in_prio_s1[0+:LOW_W]
-  });
+  function automatic logic [3:0] take_code(logic [1:0] code);
+    return 4'b0001 << code;
+  endfunction
+
+  // registered selects match the queue they are applied to
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int i = 0; i < CANQ_DEPTH; i++) begin
+        for (int c = 0; c < COPIES; c++) begin
+          logic [3:0] held;
+          held = {
+            i > 0 ? take_below[(i-1)*COPIES+c] : 1'b0,
+            i < TOP ? take_above[i*COPIES+c] : 1'b0,
+            take_new[i*COPIES+c],
+            take_here[i*COPIES+c]
+          };
+          a_take :
+          assert (held == take_code(source(q_valid, q_prio, in_prio_s2, in_valid_s2, pop, i)))
+          else $error("entry %0d copy %0d takes %b", i, c, held);
+        end
+      end
+    end
+  end
+
+  // copies match their sources
+  a_pop_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_copy == {GROUPS{pop}});
+
+  a_queue_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_copy == {GROUPS{q_valid[0]}} && last_copy == {GROUPS{q_valid[TOP]}} &&
+      below_last_copy == {GROUPS{q_valid[TOP-1]}} && s2_copy == {GROUPS{in_valid_s2}});
+
+  a_key_s1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      key_s1 == {GROUPS{in_valid_s1 ? in_prio_s1 : {CAN_PRIO_W{1'b1}}}});
+
+  // compare of the s2 entry, taken a cycle early, against the s1 entry
+  a_new_le :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid_s2 |-> new_le_s2 == {GROUPS{!in_valid_s1 || in_prio_s2 <= in_prio_s1}});
 
   // no underflow, no overflow
   a_pop_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> q_valid[0]);
-
-  a_ins_room :
-  assert property (@(posedge clk) disable iff (!rst_n) ins_s2 |-> !q_valid[CANQ_DEPTH-1] || pop);
 
   a_drop_full :
   assert property (@(posedge clk) disable iff (!rst_n) drop_valid |-> q_valid[CANQ_DEPTH-1] && !pop);
@@ -171,8 +234,16 @@ bind cvy_egr_can_queue cvy_egr_can_queue_chk u_queue_chk (
     .in_valid_s2(in_valid_s2),
     .in_prio_s2(in_prio_s2),
     .in_handle_s2(in_handle_s2),
-    .in_flags_s2(in_flags_s2),
-    .le_s2(le_s2),
-    .ins_s2(ins_s2),
+    .new_le_s2(new_le_s2),
+    .key_s1(key_s1),
+    .take_here(take_here),
+    .take_new(take_new),
+    .take_above(take_above),
+    .take_below(take_below),
+    .pop_copy(pop_copy),
+    .head_copy(head_copy),
+    .last_copy(last_copy),
+    .below_last_copy(below_last_copy),
+    .s2_copy(s2_copy),
     .drop_valid(drop_valid)
 );

@@ -5,6 +5,7 @@ module cvy_egr_can_tx (
     head_prio,
     head_handle,
     pop,
+    free_next,
     desc_req_valid,
     desc_req_ready,
     desc_req_handle,
@@ -49,6 +50,7 @@ module cvy_egr_can_tx (
   input [CAN_PRIO_W-1:0] head_prio;
   input [CELL_IDX_W-1:0] head_handle;
   output pop;
+  output free_next;
   output reg desc_req_valid;
   input desc_req_ready;
   output [CELL_IDX_W-1:0] desc_req_handle;
@@ -95,6 +97,7 @@ module cvy_egr_can_tx (
   reg [FRAME_W-1:0] frame_data;
 
   reg [BEAT_IDX_W-1:0] beat;
+  reg [BEAT_BYTES-1:0] beat_keep;
   reg err_pending;
 
   wire out_free;
@@ -104,12 +107,25 @@ module cvy_egr_can_tx (
   wire beat_load;
   wire beat_is_last;
   wire [FLEN_W-1:0] beat_end;
+  wire [FLEN_W-1:0] len_next;
   wire [BEAT_W-1:0] beat_raw;
   wire [BEAT_W-1:0] beat_data;
   wire [DLC_W-1:0] frame_dlc;
   wire [CAN_ID_W-1:0] frame_id;
   wire frame_ide;
   wire frame_sent;
+
+  function [BEAT_BYTES-1:0] keep_mask;
+    input [BEAT_IDX_W-1:0] at;
+    input [FLEN_W-1:0] len;
+    integer i;
+    begin
+      keep_mask = {BEAT_BYTES{1'b0}};
+      for (i = 0; i < BEAT_BYTES; i = i + 1) begin
+        keep_mask[i] = {1'b0, at, i[2:0]} < len;
+      end
+    end
+  endfunction
 
   function [DLC_W-1:0] len_to_dlc;
     input [FLEN_W-1:0] len;
@@ -231,11 +247,24 @@ module cvy_egr_can_tx (
   assign beat_is_last = beat_end >= frame_len;
   assign beat_raw = frame_data[beat*BEAT_W+:BEAT_W];
 
+  // The byte mask of the next beat is registered, so that the length
+  // compare stays off the path through the beat select.
+  assign len_next = desc_rsp_valid ? desc_rsp_data[DESC_LEN_LSB+:FLEN_W] : frame_len;
+
+  always @(posedge clk) begin
+    if (pop) begin
+      beat_keep <= keep_mask({BEAT_IDX_W{1'b0}}, len_next);
+    end else if (beat_load) begin
+      beat_keep <= keep_mask(beat + 1'b1, len_next);
+    end else begin
+      beat_keep <= keep_mask(beat, len_next);
+    end
+  end
+
   genvar g;
   generate
     for (g = 0; g < BEAT_BYTES; g = g + 1) begin : g_mask
-      localparam [2:0] BYTE = g;
-      assign beat_data[g*8+:8] = ({1'b0, beat, BYTE} < frame_len) ? beat_raw[g*8+:8] : 8'h00;
+      assign beat_data[g*8+:8] = beat_keep[g] ? beat_raw[g*8+:8] : 8'h00;
     end
   endgenerate
 
@@ -268,6 +297,11 @@ module cvy_egr_can_tx (
       end
     end
   end
+
+  // Free to take the head in the next cycle. This is the next value of
+  // ~frame_open, taken from the registers and not from pop, whose load is
+  // heavy.
+  assign free_next = frame_open ? (done_valid & done_ready) : ~head_valid;
 
   // output register, led by one error beat after reset
   always @(posedge clk or negedge rst_n) begin
