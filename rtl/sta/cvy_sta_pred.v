@@ -218,24 +218,24 @@ module cvy_sta_pred (
   wire [WIDE-1:0] older_live_s2;
   wire [WIDE-1:0] older_wrapped_s2;
   wire [WIDE-1:0] stale_wrapped_s2;
-  reg found_s3;
-  reg found_wrapped_s3;
-  reg [ROQ_IDX_W-1:0] pick_wrapped_s3;
-  reg [ROQ_IDX_W-1:0] pick_any_s3;
-  reg stale_found_s3;
-  reg stale_found_wrapped_s3;
-  reg [ROQ_IDX_W-1:0] stale_wrapped_s3;
-  reg [ROQ_IDX_W-1:0] stale_any_s3;
   wire [ROQ_IDX_W-1:0] wrapped_top_s2;
   wire [ROQ_IDX_W-1:0] any_top_s2;
   wire [ROQ_IDX_W-1:0] stale_wrapped_top_s2;
   wire [ROQ_IDX_W-1:0] stale_any_top_s2;
-  wire [IDX_W-1:0] prev_s3;
-  wire [IDX_W-1:0] prev_stale_s3;
+  wire [IDX_W-1:0] prev_s2;
+  wire [IDX_W-1:0] prev_stale_s2;
+  wire gone_s2;
+  reg found_s3;
+  reg [IDX_W-1:0] prev_s3;
+  // The decision to give a target back is registered in copies, one for the
+  // stage moves and the pick and one for the give-backs, as each reaches
+  // every entry's flags. The copies carry keep, or synthesis joins them.
+  (* keep *) reg gone_move_s3;
+  (* keep *) reg gone_cancel_s3;
 
   // s3 decide
-  wire gone_s3;
   wire abort_s3;
+  wire abort_cancel_s3;
   wire [1:0] source_s3;
   wire catch_s3;
   wire catch_s4;
@@ -360,9 +360,9 @@ module cvy_sta_pred (
   // given back with the targets behind it.
   assign cancel[5] = flush && valid_s5;
   assign cancel[4] = flush && valid_s4;
-  assign cancel[3] = (flush || abort_s3) && valid_s3;
-  assign cancel[2] = (flush || abort_s3) && valid_s2;
-  assign cancel[1] = (flush || abort_s3) && valid_s1;
+  assign cancel[3] = (flush || abort_cancel_s3) && valid_s3;
+  assign cancel[2] = (flush || abort_cancel_s3) && valid_s2;
+  assign cancel[1] = (flush || abort_cancel_s3) && valid_s1;
 
   // A target given back is often a front whose predecessor is stale, and
   // that predecessor reaches the stale pick only three cycles after it is
@@ -557,6 +557,14 @@ module cvy_sta_pred (
       .index(stale_any_top_s2)
   );
 
+  // Wrapped entries are younger than the others, so they win. The choice is
+  // made here, so that stage 3 reads the flags and decides the give-back from
+  // registers alone.
+  assign prev_s2 = (|older_wrapped_s2) ? wrapped_top_s2[IDX_W-1:0] : any_top_s2[IDX_W-1:0];
+  assign prev_stale_s2 = (|stale_wrapped_s2) ? stale_wrapped_top_s2[IDX_W-1:0] :
+      stale_any_top_s2[IDX_W-1:0];
+  assign gone_s2 = (|older_stale_s2) && (prev_stale_s2 == prev_s2);
+
   always @(posedge clk) begin
     if (free_s3) begin
       front_s3 <= front_s2;
@@ -564,13 +572,9 @@ module cvy_sta_pred (
       ptr_s3 <= ptr_s2;
       route_s3 <= route_s2;
       found_s3 <= |older_live_s2;
-      found_wrapped_s3 <= |older_wrapped_s2;
-      pick_wrapped_s3 <= wrapped_top_s2;
-      pick_any_s3 <= any_top_s2;
-      stale_found_s3 <= |older_stale_s2;
-      stale_found_wrapped_s3 <= |stale_wrapped_s2;
-      stale_wrapped_s3 <= stale_wrapped_top_s2;
-      stale_any_s3 <= stale_any_top_s2;
+      prev_s3 <= prev_s2;
+      gone_move_s3 <= gone_s2;
+      gone_cancel_s3 <= gone_s2;
     end
   end
 
@@ -578,11 +582,8 @@ module cvy_sta_pred (
   // or it has been committed while the target waited here, that entry's
   // value for the next PDU when its candidate is in, and else a chain to its
   // request in the MAC unit
-  assign prev_s3 = found_wrapped_s3 ? pick_wrapped_s3[IDX_W-1:0] : pick_any_s3[IDX_W-1:0];
-  assign prev_stale_s3 = stale_found_wrapped_s3 ? stale_wrapped_s3[IDX_W-1:0] :
-      stale_any_s3[IDX_W-1:0];
-  assign gone_s3 = stale_found_s3 && (prev_stale_s3 == prev_s3);
-  assign abort_s3 = valid_s3 && gone_s3;
+  assign abort_s3 = valid_s3 && gone_move_s3;
+  assign abort_cancel_s3 = valid_s3 && gone_cancel_s3;
   assign catch_s3 = cand_valid && (cand_idx == prev_s3);
   assign source_s3 = !(found_s3 && live[prev_s3]) ? REF_READ : catch_s3 ? REF_VALUE :
       cand_have[prev_s3] ? REF_RAM : REF_CHAIN;
@@ -711,7 +712,7 @@ module cvy_sta_pred (
 
   // entry numbers come in at the widest queue's width
   assign unused_entry_bits = ^{cand_entry, result_entry, replay_entry, retire_entry,
-      pick_wrapped_s3, pick_any_s3, stale_wrapped_s3, stale_any_s3};
+      wrapped_top_s2, any_top_s2, stale_wrapped_top_s2, stale_any_top_s2};
 
   assign replay_idx = replay_entry[IDX_W-1:0];
   assign result_idx = result_entry[IDX_W-1:0];

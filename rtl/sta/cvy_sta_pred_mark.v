@@ -74,6 +74,9 @@ module cvy_sta_pred_mark (
 
   // oldest stale entry
   wire [PTR_W-1:0] granted;
+  wire [IDX_W-1:0] head_idx;
+  wire all_granted;
+  wire head_above;
   reg [DEPTH-1:0] open_now;
   reg [WIDE-1:0] eligible_vec;
   reg [WIDE-1:0] stale_wrap;
@@ -86,6 +89,7 @@ module cvy_sta_pred_mark (
   reg [ROQ_IDX_W-1:0] stale_pick;
   reg [DEPTH-1:0] pick_vec;
   wire unused_pick_bits;
+  wire unused_granted_bits;
 
   // A replay makes the younger PDUs of its route stale, whichever older
   // candidate they were predicted from. A failed MAC makes stale only the
@@ -156,10 +160,18 @@ module cvy_sta_pred_mark (
   // below the retire index have wrapped.
   assign granted = head_ptr - retire_ptr;
 
+  // An entry is open when it lies outside the granted span from the retire
+  // index to the head. It is decoded from both indices instead of compared
+  // with the count, which reaches each entry only as the flag of a full span.
+  assign head_idx = head_ptr[IDX_W-1:0];
+  assign all_granted = (granted[PTR_W-1:IDX_W] != {(PTR_W - IDX_W) {1'b0}});
+  assign head_above = (head_idx >= retire_idx);
+
   always @(*) begin
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin
-      open_now[entry] =
-          ({{(PTR_W - IDX_W) {1'b0}}, entry[IDX_W-1:0] - retire_idx} >= granted);
+      open_now[entry] = !all_granted && (head_above ?
+          ((entry[IDX_W-1:0] >= head_idx) || (entry[IDX_W-1:0] < retire_idx)) :
+          ((entry[IDX_W-1:0] >= head_idx) && (entry[IDX_W-1:0] < retire_idx)));
     end
   end
 
@@ -215,5 +227,8 @@ module cvy_sta_pred_mark (
 
   // the pick comes in at the widest queue's width
   assign unused_pick_bits = ^stale_pick;
+
+  // only whether every entry is granted is taken from the count
+  assign unused_granted_bits = ^granted[IDX_W-1:0];
 
 endmodule
