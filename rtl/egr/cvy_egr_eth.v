@@ -621,7 +621,8 @@ module cvy_egr_eth (
 
   cvy_egr_eth_fifo #(
       .DEPTH(BEAT_DEPTH),
-      .WIDTH(BEAT_FIFO_W)
+      .WIDTH(BEAT_FIFO_W),
+      .SLOT_HEAD(1)
   ) u_beat_fifo (
       .clk(clk),
       .rst_n(rst_n),

@@ -1,6 +1,7 @@
 module cvy_egr_eth_fifo_chk #(
     parameter DEPTH = 8,
-    parameter WIDTH = 32
+    parameter WIDTH = 32,
+    parameter SLOT_HEAD = 0
 ) (
     clk,
     rst_n,
@@ -39,11 +40,37 @@ module cvy_egr_eth_fifo_chk #(
       head_data
   ));
 
+  // slot head: the copies follow their flags, and no read lands on an entry still staged
+  if (SLOT_HEAD) begin : g_slot_chk
+    localparam GROUPS = (WIDTH + 15) / 16;
+
+    a_sel_copies :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        g_slots.rd_sel_copy == {GROUPS{g_slots.rd_sel}});
+
+    a_free_copies :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        g_slots.slot0_free == {GROUPS{!g_slots.slot_valid[0]}} &&
+        g_slots.slot1_free == {GROUPS{!g_slots.slot_valid[1]}});
+
+    a_read_lands_free :
+    assert property (@(posedge clk) disable iff (!rst_n) u_ram.rd_en |-> !g_slots.staged || g_slots.move);
+
+    a_move_to_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        g_slots.move |-> !g_slots.slot_valid[g_slots.wr_sel]);
+
+    a_head_in_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        g_slots.slot_valid != 2'b00 |-> g_slots.slot_valid[g_slots.rd_sel]);
+  end
+
 endmodule
 
 bind cvy_egr_eth_fifo cvy_egr_eth_fifo_chk #(
     .DEPTH(DEPTH),
-    .WIDTH(WIDTH)
+    .WIDTH(WIDTH),
+    .SLOT_HEAD(SLOT_HEAD)
 ) u_fifo_chk (
     .clk(clk),
     .rst_n(rst_n),

@@ -62,14 +62,24 @@ module cvy_egr_eth_out (
   // the free entries load the beat head every cycle without a handshake.
   localparam SIDE_W = KEEP_W + 2;
   localparam USER_BIT = KEEP_W + 1;
+  localparam GROUP_W = 16;
+  localparam GROUPS = BEAT_W / GROUP_W;
 
   reg [1:0] slot_valid;
+  wire [1:0] slot_valid_next;
   reg wr_sel;
   reg rd_sel;
   reg [BEAT_W-1:0] slot0_beat;
   reg [BEAT_W-1:0] slot1_beat;
   reg [SIDE_W-1:0] slot0_side;
   reg [SIDE_W-1:0] slot1_side;
+
+  // The data of each slot loads under register copies of its free flag, one
+  // per group of 16 bits, so that the valid flags that decide the handshake
+  // drive a light load. The copies carry keep, or synthesis joins them.
+  (* keep *) reg [GROUPS-1:0] slot0_free;
+  (* keep *) reg [GROUPS-1:0] slot1_free;
+
   wire [SIDE_W-1:0] out_side;
   wire slots_full;
   wire push;
@@ -84,10 +94,12 @@ module cvy_egr_eth_out (
   wire handshake;
   wire start;
   wire reset_out;
+  wire signed [CREDIT_W-1:0] gain_signed;
 
   assign speed = ((cfg_port_speed == {SPEED_W{1'b0}}) || (cfg_port_speed > SPEED_MAX)) ?
       SPEED_MAX : cfg_port_speed;
 
+  assign gain_signed = $signed({{(CREDIT_W - GAIN_W) {1'b0}}, gain});
   assign line_free = !credit[CREDIT_W-1];
   assign frame_ok = beat_valid && (!beat_first || (cost_valid && line_free));
 
@@ -117,12 +129,17 @@ module cvy_egr_eth_out (
 
       gain <= {speed, 2'b00} + {2'b00, speed};
 
-      // a start spends the frame's time; a positive remainder below one cycle is kept
+      // A start spends the frame's time, and the remainder left when the line
+      // frees is kept for the next frame. An idle line trims it to one
+      // cycle's gain at the present speed, because a remainder earned at a
+      // higher speed is worth several cycles at a lower one and would start
+      // the next frame early.
       if (start) begin
-        credit <= credit + $signed({{(CREDIT_W - GAIN_W) {1'b0}}, gain}) -
-            $signed({{(CREDIT_W - COST_W) {1'b0}}, cost_data});
+        credit <= credit + gain_signed - $signed({{(CREDIT_W - COST_W) {1'b0}}, cost_data});
       end else if (!line_free) begin
-        credit <= credit + $signed({{(CREDIT_W - GAIN_W) {1'b0}}, gain});
+        credit <= credit + gain_signed;
+      end else if (credit > gain_signed) begin
+        credit <= gain_signed;
       end
 
       sent <= beat_pop && beat_last;
@@ -133,11 +150,16 @@ module cvy_egr_eth_out (
   assign push = handshake;
   assign pop  = tx_tvalid && tx_tready;
 
+  assign slot_valid_next[0] = (slot_valid[0] && !(pop && !rd_sel)) || (push && !wr_sel);
+  assign slot_valid_next[1] = (slot_valid[1] && !(pop && rd_sel)) || (push && wr_sel);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_valid <= 2'b00;
       wr_sel <= 1'b0;
       rd_sel <= 1'b0;
+      slot0_free <= {GROUPS{1'b1}};
+      slot1_free <= {GROUPS{1'b1}};
     end else begin
       if (push) begin
         wr_sel <= !wr_sel;
@@ -145,19 +167,25 @@ module cvy_egr_eth_out (
       if (pop) begin
         rd_sel <= !rd_sel;
       end
-      slot_valid[0] <= (slot_valid[0] && !(pop && !rd_sel)) || (push && !wr_sel);
-      slot_valid[1] <= (slot_valid[1] && !(pop && rd_sel)) || (push && wr_sel);
+      slot_valid <= slot_valid_next;
+      slot0_free <= {GROUPS{!slot_valid_next[0]}};
+      slot1_free <= {GROUPS{!slot_valid_next[1]}};
     end
   end
 
-  always @(posedge clk) begin
-    if (!slot_valid[0]) begin
-      slot0_beat <= beat_data;
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      always @(posedge clk) begin
+        if (slot0_free[group]) begin
+          slot0_beat[group*GROUP_W+:GROUP_W] <= beat_data[group*GROUP_W+:GROUP_W];
+        end
+        if (slot1_free[group]) begin
+          slot1_beat[group*GROUP_W+:GROUP_W] <= beat_data[group*GROUP_W+:GROUP_W];
+        end
+      end
     end
-    if (!slot_valid[1]) begin
-      slot1_beat <= beat_data;
-    end
-  end
+  endgenerate
 
   // keep, last and user are reset, so they are known whenever tvalid is low
   always @(posedge clk or negedge rst_n) begin

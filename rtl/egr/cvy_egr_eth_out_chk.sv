@@ -13,10 +13,17 @@ module cvy_egr_eth_out_chk (
     beat_valid,
     beat_first,
     cost_valid,
-    src_valid
+    src_valid,
+    gain,
+    credit,
+    slot_valid,
+    slot0_free,
+    slot1_free
 );
 
   `include "cvy_defs.vh"
+
+  localparam GROUPS = BEAT_W / 16;
 
   input logic clk;
   input logic rst_n;
@@ -33,6 +40,11 @@ module cvy_egr_eth_out_chk (
   input logic beat_first;
   input logic cost_valid;
   input logic src_valid;
+  input logic [5:0] gain;
+  input logic signed [17:0] credit;
+  input logic [1:0] slot_valid;
+  input logic [GROUPS-1:0] slot0_free;
+  input logic [GROUPS-1:0] slot1_free;
 
   // AXI4-Stream: no retraction, nothing changes while stalled
   a_valid_held :
@@ -91,6 +103,15 @@ module cvy_egr_eth_out_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       beat_valid && beat_first && !line_free && !reset_beat |-> !src_valid);
 
+  // the free flags of the slot data follow the valid flags
+  a_free_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot0_free == {GROUPS{!slot_valid[0]}} && slot1_free == {GROUPS{!slot_valid[1]}});
+
+  // a free line never holds more than the last cycle's gain
+  a_free_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) line_free |-> credit <= $signed({12'd0, $past(gain)}));
+
 endmodule
 
 bind cvy_egr_eth_out cvy_egr_eth_out_chk u_out_chk (
@@ -108,5 +129,10 @@ bind cvy_egr_eth_out cvy_egr_eth_out_chk u_out_chk (
     .beat_valid(beat_valid),
     .beat_first(beat_first),
     .cost_valid(cost_valid),
-    .src_valid(src_valid)
+    .src_valid(src_valid),
+    .gain(gain),
+    .credit(credit),
+    .slot_valid(slot_valid),
+    .slot0_free(slot0_free),
+    .slot1_free(slot1_free)
 );

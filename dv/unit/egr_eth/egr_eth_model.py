@@ -1,5 +1,7 @@
 """Reference model of the Ethernet egress, written from the interface specification."""
 
+from fractions import Fraction
+
 from scapy.all import (IP, UDP, ByteField, Dot1AD, Dot1Q, Ether, FieldLenField, IntField, Packet,
                        PacketListField, StrLenField, bind_layers, raw)
 
@@ -9,6 +11,7 @@ MAX_PAYLOAD = 1500
 IP_UDP_BYTES = 28
 PDU_HDR_BYTES = 11
 WIRE_EXTRA = 24
+CYCLE_NS = Fraction(5, 3)
 
 VLAN_KEEP = 0
 VLAN_SET = 1
@@ -183,10 +186,20 @@ def frame_cost(sent_len):
     return (sent_len + WIRE_EXTRA) * 24
 
 
-def speed_gain(speed):
+def port_speed(speed):
+    """PORT_SPEED in Gb/s, 0 and values above 10 meaning 10."""
     if speed == 0 or speed > 10:
-        speed = 10
-    return 5 * speed
+        return 10
+    return speed
+
+
+def speed_gain(speed):
+    return 5 * port_speed(speed)
+
+
+def paced_cycles(sent_len, speed):
+    """Cycles of the 600 MHz clock a frame occupies: (L + 24) * 8 / PORT_SPEED ns."""
+    return Fraction((sent_len + WIRE_EXTRA) * 8, port_speed(speed)) / CYCLE_NS
 
 
 def parse_tunnel(data, tpl, etype, udp_port):

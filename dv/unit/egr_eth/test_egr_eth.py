@@ -1212,6 +1212,83 @@ async def test_pacing_vlan(dut):
     report(errors)
 
 
+def set_speed(env, port, speed):
+    env.cfg["speed"][port] = speed
+    env.dut.cfg_port_speed.value = sum(s << (4 * p) for p, s in enumerate(env.cfg["speed"]))
+
+
+async def frame_start(env, port, data, limit=20000):
+    """Cycle of the first beat of the frame that carries these bytes on the port, None if it never came."""
+    want = model.expected_eth(data, 0, 0, 0)
+    for _ in range(0, limit, 10):
+        env.collect()
+        for frame in env.frames[port]:
+            if bytes(frame.tdata) == want:
+                return to_cycle(frame.sim_time_start)
+        await ClockCycles(env.dut.clk, 10)
+    return None
+
+
+async def lowered_speed_rounds(env, port, rounds, errors):
+    """One 10 Gb/s frame, an idle port, a lower speed, then two frames back to back;
+    the second starts when the first one's time at the new speed has passed."""
+    dut = env.dut
+    for fast_len, speed, first_len, second_len in rounds:
+        set_speed(env, port, 10)
+        await ClockCycles(dut.clk, 20)
+        fast = env.random_eth(length=fast_len, tag="none")
+        env.add_eth(port, fast, not_before=env.cycle + 1)
+        if await frame_start(env, port, fast) is None:
+            errors.append(f"port {port}: a {fast_len}-byte frame at 10 Gb/s never left")
+            return
+        await ClockCycles(dut.clk, 600)
+        set_speed(env, port, speed)
+        await ClockCycles(dut.clk, 100)
+        first = env.random_eth(length=first_len, tag="none")
+        second = env.random_eth(length=second_len, tag="none")
+        env.add_eth(port, first, not_before=env.cycle + 1)
+        env.add_eth(port, second, not_before=env.cycle + 2)
+        starts = [await frame_start(env, port, second), await frame_start(env, port, first)]
+        if None in starts:
+            errors.append(f"port {port}: the {first_len}- and {second_len}-byte frames at {speed} Gb/s "
+                          "did not both leave")
+            return
+        gap = starts[0] - starts[1]
+        need = model.paced_cycles(len(model.expected_eth(first, 0, 0, 0)), speed)
+        cocotb.log.info(f"port {port}: {fast_len} bytes at 10 Gb/s, then {first_len} bytes at {speed} Gb/s "
+                        f"followed after {gap} cycles, time {float(need):.1f}")
+        if gap < need - 1 or gap > need + 2:
+            errors.append(f"port {port}: after a {fast_len}-byte frame at 10 Gb/s and a change to {speed} Gb/s, "
+                          f"a {first_len}-byte frame was followed after {gap} cycles, its time is "
+                          f"{float(need):.1f}")
+        # let the second frame's time pass before the next round speeds the port up
+        await ClockCycles(dut.clk, int(model.paced_cycles(second_len, speed)) + 20)
+
+
+@cocotb.test()
+async def test_pacing_speed_lowered(dut):
+    """A remainder earned at 10 Gb/s does not pull forward the next frame after a lower speed."""
+    env = Env(dut, "lowered")
+    env.default_config()
+    env.p_rd_ready = 1.0
+    env.p_dec_ready = 1.0
+    await env.start()
+    rng = env.rng
+    plans = []
+    for p in range(NUM_ETH):
+        rounds = [(rng.randint(60, 120), rng.choice([1, 2]), rng.randint(60, 1000), rng.randint(60, 300))
+                  for _ in range(3)]
+        plans.append(rounds)
+    plans[0][0] = (60, 1, 293, 60)
+    errors = []
+    tasks = [cocotb.start_soon(lowered_speed_rounds(env, p, plans[p], errors)) for p in range(NUM_ETH)]
+    for task in tasks:
+        await task
+    await env.settle()
+    more, _ = env.check()
+    report(more + errors)
+
+
 async def overload_run(dut, name, delay, total=6000, min_ratio=4):
     """Feed a PDU a cycle to every bus and port while all are stalled; egress e
     sees each PDU delay(e) cycles after the first."""
