@@ -117,9 +117,13 @@ zero. ``DROP_CNT`` and ``ACCEPT_CNT`` must equal the model's counts. After
 every traffic phase the test waits until ``FREE_CELLS`` is 4,096 and the
 transmit ports have been quiet for 1 us.
 
-Every port not held back in a phase is also checked for pacing: a frame
-starts no earlier than ``(L + 24) * 8 / PORT_SPEED`` ns after the start of
-the previous one, within two cycles.
+Every port not held back in a phase is also checked for pacing. The
+previous frame's time is taken to begin one cycle before the cycle of its
+first beat and runs at the speeds in effect meanwhile, each ``PORT_SPEED``
+write applying from the third cycle after its first access cycle. The next
+frame must not start in a cycle that begins before that time has ended. A
+hold of the transmit ports that ends with nothing offered does not count as
+holding a port back.
 
 Readings of the specification
 -----------------------------
@@ -355,6 +359,12 @@ Each module runs as its own simulation, on the seed given by ``SEED``.
      - Egress, Outcomes and drop reasons
    * - ``test_backpressure.test_slow_port``
      - frame spacing on a 1 Gb/s port
+     - Ethernet transmit queues
+   * - ``test_backpressure.test_speed_lowered``
+     - a port idle after a 10 Gb/s frame is set to 1 or 2 Gb/s, then two
+       frames arrive for it back to back; the second starts within one
+       cycle of the end of the first one's time at the new speed, early or
+       late (49 rounds, the first with the lengths 293 and 60)
      - Ethernet transmit queues
    * - ``test_rate.test_rate_enforcement``
      - random profiles in every mode and random routes, Ethernet frames,

@@ -558,6 +558,8 @@ class CvyEnv:
         self.deferred = None
         self.logged_drops = 0
         self.log_lost = 0
+        self.speed_writes = []
+        self.access_cycles = []
 
         # rst_n falls just after time 0, so that every asynchronous reset
         # sees an edge even when the start state is random
@@ -624,6 +626,11 @@ class CvyEnv:
                 sink.pause = True
             else:
                 self._apply_eth_ready(port)
+                # a hold that ended with nothing offered delayed no frame
+                monitor = self.monitors[port]
+                idle = not as_int(getattr(self.dut, "eth%d_tx_tvalid" % port))
+                if self.eth_patterns[port] is None and not monitor.frames and idle:
+                    monitor.stalled = False
         self.can_tx.hold(holding)
 
     def release(self):
@@ -641,6 +648,7 @@ class CvyEnv:
         """Issues (write, address, data, strobe) accesses back to back and
         returns (prdata, pslverr) of each as seen in its access phase."""
         results = []
+        cycles = self.access_cycles = []
         dut = self.dut
 
         async def sample():
@@ -648,6 +656,7 @@ class CvyEnv:
                 await FallingEdge(dut.clk)
                 if as_int(dut.apb_psel) and as_int(dut.apb_penable) and as_int(dut.apb_pready):
                     results.append((as_int(dut.apb_prdata), bool(as_int(dut.apb_pslverr))))
+                    cycles.append(sim_cycle())
 
         sampler = cocotb.start_soon(sample())
         for write, address, data, strobe in accesses:
@@ -677,7 +686,17 @@ class CvyEnv:
         if error != expected_error:
             self.errors.append("write 0x%04x = 0x%08x: pslverr %d, expected %d"
                                % (address, data, error, expected_error))
+        self._note_speed(address)
         return error
+
+    def _note_speed(self, address):
+        """Keeps the edge from which a PORT_SPEED write applies. The write
+        takes effect at the end of the first access cycle, one edge before
+        the edge that ends the access, and the new speed applies from the
+        third cycle after the first access cycle."""
+        for port in range(NUM_ETH):
+            if address == port_reg(port, REG_PORT_SPEED):
+                self.speed_writes.append((self.access_cycles[0] + 1, port, self.model.regs[address]))
 
     async def expect_read(self, address, expected=None, what=None):
         data = await self.read(address)
@@ -807,6 +826,7 @@ class CvyEnv:
         """Returns the model, the scoreboard and the transmit monitors to
         their state after a reset."""
         self.model.reset()
+        self.speed_writes = []
         self.epoch = 0
         self.logged_drops = 0
         self.log_lost = 0
@@ -1074,23 +1094,56 @@ class CvyEnv:
         high = await self.read(REG_ST_TIME1)
         return high << 32 | low
 
+    def speed_at(self, port, edge):
+        """Port speed in Gb/s in the cycle that begins at edge."""
+        speed = 10
+        for first, written_port, value in self.speed_writes:
+            if written_port == port and first <= edge:
+                speed = value
+        return 10 if speed == 0 or speed > 10 else speed
+
+    def paced_end(self, port, edge, length):
+        """Edge, as a fraction, at which a frame of length bytes whose time
+        begins at edge has had its time, at the speeds in effect meanwhile,
+        and the speeds it saw."""
+        ns_per_cycle = 1 + FRAC_STEP / 65536
+        bits = (max(length, 60) + 24) * 8
+        time = edge
+        speeds = [self.speed_at(port, edge)]
+        changes = sorted(first for first, written_port, _ in self.speed_writes
+                         if written_port == port and first > edge)
+        for change in changes:
+            span = (change - time) * ns_per_cycle * speeds[-1]
+            if span >= bits:
+                break
+            bits -= span
+            time = change
+            speed = self.speed_at(port, change)
+            if speed != speeds[-1]:
+                speeds.append(speed)
+        return time + bits / (ns_per_cycle * speeds[-1]), speeds
+
     def check_pacing(self):
         """The next frame of a port never starts before the previous one has
         had its time on the wire; checked on ports never held back in the
-        phase, where a frame starts as soon as it is offered."""
+        phase, where a frame starts as soon as it is offered. A frame's time
+        may begin one cycle before the cycle of its first beat, and the
+        monitors stamp the edge that ends the cycle of a first beat."""
         errors = []
         for port, monitor in enumerate(self.monitors):
             if monitor.stalled:
                 continue
-            speed = self.model.regs[port_reg(port, REG_PORT_SPEED)]
-            speed = 10 if speed == 0 or speed > 10 else speed
-            for index in range(1, len(monitor.starts)):
-                wire_ns = (len(monitor.frames[index - 1]) + 24) * 8 / speed
-                spacing = monitor.starts[index] - monitor.starts[index - 1]
-                if spacing < wire_ns - 2 * CLOCK_PS / 1000:
-                    errors.append("eth%d at %d Gb/s: frame %d started %.1f ns after a %d-byte frame, "
-                                  "%.1f ns are needed" % (port, speed, index, spacing,
-                                                          len(monitor.frames[index - 1]), wire_ns))
+            edges = [round(ns * 1000) // CLOCK_PS for ns in monitor.starts]
+            for index in range(1, len(edges)):
+                length = len(monitor.frames[index - 1])
+                end, speeds = self.paced_end(port, edges[index - 1] - 2, length)
+                needed = end + 1 - edges[index - 1]
+                spacing = edges[index] - edges[index - 1]
+                if spacing < needed - 1e-6:
+                    errors.append("eth%d: frame %d started %d cycles (%.1f ns) after a %d-byte frame at %s Gb/s, "
+                                  "%.1f cycles are needed" % (port, index, spacing,
+                                                              monitor.starts[index] - monitor.starts[index - 1],
+                                                              length, " then ".join(map(str, speeds)), needed))
                     break
             self.cover("paced frames checked", max(0, len(monitor.starts) - 1))
         return errors
