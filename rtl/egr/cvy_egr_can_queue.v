@@ -90,7 +90,9 @@ module cvy_egr_can_queue (
   end
 
   // An empty s1 compares as the largest value, so every valid entry counts
-  // as at or below it and nothing moves but for a pop.
+  // as at or below it and nothing moves but for a pop. The compare of s2
+  // against it takes the valid flag last, because the flag comes from a
+  // port.
   assign in_key = in_prio | {CAN_PRIO_W{~in_valid}};
 
   always @(posedge clk) begin
@@ -99,7 +101,7 @@ module cvy_egr_can_queue (
     in_prio_s2   <= in_prio_s1;
     in_handle_s2 <= in_handle_s1;
     key_s1       <= {GROUPS{in_key}};
-    new_le_s2    <= {GROUPS{in_prio_s1 <= in_key}};
+    new_le_s2    <= {GROUPS{~in_valid | (in_prio_s1 <= in_prio)}};
   end
 
   // insert or drop

@@ -36,6 +36,7 @@ module cvy_egr_eth_late_fifo (
   // The FIFO is written a cycle after the push, so the push reaches only the
   // fill count and the input register. The fill count is kept on this side
   // of the register, so the writer sees the full flag it would see without it.
+  // The FIFO's slot head keeps the pop off its RAM read and read pointer.
   assign used_up   = pop ? used : used + 1'b1;
   assign used_down = pop ? used - 1'b1 : used;
   assign at_last   = (used == LAST);
@@ -60,7 +61,8 @@ module cvy_egr_eth_late_fifo (
 
   cvy_egr_eth_fifo #(
       .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .WIDTH(WIDTH),
+      .SLOT_HEAD(1)
   ) u_fifo (
       .clk(clk),
       .rst_n(rst_n),
