@@ -307,6 +307,7 @@ module cvy_sta (
 
       wire [PTR_W-1:0] walk_ptr;
       wire [PTR_W-1:0] head_ptr;
+      wire [PTR_W-1:0] head_next;
       wire [DEPTH-1:0] waiting;
       wire cand_here;
       wire result_here;
@@ -352,6 +353,7 @@ module cvy_sta (
           .retire_valid(retire_valid && (retire_chan == CHAN_ID)),
           .retire_entry(retire_entry),
           .head_ptr(head_ptr),
+          .head_next(head_next),
           .walk_ptr(walk_ptr),
           .waiting(waiting),
           .read_req(read_req[chan]),
@@ -412,7 +414,8 @@ module cvy_sta (
           .rewind(replay_valid && (replay_chan == CHAN_ID)),
           .rewind_entry(replay_entry),
           .rewind_end_idx(replay_end_idx),
-          .head_ptr(head_ptr)
+          .head_ptr(head_ptr),
+          .head_next(head_next)
       );
     end
   endgenerate

@@ -28,6 +28,7 @@ module cvy_sta_pred (
     retire_valid,
     retire_entry,
     head_ptr,
+    head_next,
     walk_ptr,
     waiting,
     read_req,
@@ -92,6 +93,7 @@ module cvy_sta_pred (
   input wire retire_valid;
   input wire [ROQ_IDX_W-1:0] retire_entry;
   input wire [PTR_W-1:0] head_ptr;
+  input wire [PTR_W-1:0] head_next;
   output reg [PTR_W-1:0] walk_ptr;
   output wire [DEPTH-1:0] waiting;
   output wire read_req;
@@ -115,6 +117,7 @@ module cvy_sta_pred (
   reg [PTR_W-1:0] res_ptr;
   reg [PTR_W-1:0] pdu_ptr;
   reg [PTR_W-1:0] retire_ptr;
+  wire [PTR_W-1:0] retire_next;
 
   // per-entry flags
   reg [DEPTH-1:0] can_flag;
@@ -262,8 +265,11 @@ module cvy_sta_pred (
   reg [PTR_W-1:0] scan_next;
   reg [PTR_W-1:0] walk_next;
   wire unused_entry_bits;
+  wire unused_head_bits;
 
   // message pointers and flags written with the messages
+  assign retire_next = retire_ptr + {{(PTR_W - 1) {1'b0}}, retire_valid};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_ptr <= {PTR_W{1'b0}};
@@ -271,9 +277,7 @@ module cvy_sta_pred (
       pdu_ptr <= {PTR_W{1'b0}};
       retire_ptr <= {PTR_W{1'b0}};
     end else begin
-      if (retire_valid) begin
-        retire_ptr <= retire_ptr + 1'b1;
-      end
+      retire_ptr <= retire_next;
       if (key_valid) begin
         wr_ptr <= wr_ptr + 1'b1;
       end
@@ -714,6 +718,9 @@ module cvy_sta_pred (
   assign unused_entry_bits = ^{cand_entry, result_entry, replay_entry, retire_entry,
       wrapped_top_s2, any_top_s2, stale_wrapped_top_s2, stale_any_top_s2};
 
+  // the head itself is read only by the checker, the mark takes its next value
+  assign unused_head_bits = ^head_ptr;
+
   assign replay_idx = replay_entry[IDX_W-1:0];
   assign result_idx = result_entry[IDX_W-1:0];
   assign retired_idx = retire_entry[IDX_W-1:0];
@@ -736,10 +743,10 @@ module cvy_sta_pred (
       .replay_route(route[replay_idx]),
       .result_valid(result_valid),
       .result_idx(result_idx),
-      .result_route(route[result_idx]),
       .result_fail(result_fail),
       .retire_ptr(retire_ptr),
-      .head_ptr(head_ptr),
+      .retire_next(retire_next),
+      .head_next(head_next),
       .live(live),
       .stale(stale),
       .wait_flag(wait_flag),

@@ -25,7 +25,16 @@ module cvy_sta_pred_chk (
     stale_hit,
     fail_q,
     fail_idx_q,
-    fail_bits_q
+    fail_bits_q,
+    result_valid,
+    result_idx,
+    route_flat,
+    route_group_q,
+    fail_route,
+    head_mask,
+    retire_mask,
+    head_above,
+    all_granted
 );
 
   `include "cvy_defs.vh"
@@ -35,6 +44,8 @@ module cvy_sta_pred_chk (
   localparam IDX_W = $clog2(DEPTH);
   localparam PTR_W = ROQ_IDX_W + 1;
   localparam [1:0] REF_CHAIN = 2'd2;
+  localparam COPIES = (DEPTH + 15) / 16;
+  localparam LOW_W = IDX_W - IDX_W / 2;
 
   input wire clk;
   input wire rst_n;
@@ -63,10 +74,36 @@ module cvy_sta_pred_chk (
   input wire fail_q;
   input wire [IDX_W-1:0] fail_idx_q;
   input wire fail_bits_q;
+  input wire result_valid;
+  input wire [IDX_W-1:0] result_idx;
+  input wire [DEPTH*STATE_IDX_W-1:0] route_flat;
+  input wire [IDX_W-LOW_W-1:0] route_group_q;
+  input wire [STATE_IDX_W-1:0] fail_route;
+  input wire [DEPTH-1:0] head_mask;
+  input wire [DEPTH-1:0] retire_mask;
+  input wire [COPIES-1:0] head_above;
+  input wire [COPIES-1:0] all_granted;
 
   wire [PTR_W-1:0] ahead = scan_ptr - walk_ptr;
   wire [PTR_W-1:0] granted = head_ptr - retire_ptr;
   wire [IDX_W-1:0] stale_age = stale_idx - retire_ptr[IDX_W-1:0];
+  wire [IDX_W-1:0] head_idx = head_ptr[IDX_W-1:0];
+  wire [IDX_W-1:0] retire_idx = retire_ptr[IDX_W-1:0];
+  wire [STATE_IDX_W-1:0] result_route = route_flat[result_idx*STATE_IDX_W+:STATE_IDX_W];
+  logic [DEPTH-1:0] head_decode;
+  logic [DEPTH-1:0] retire_decode;
+  logic [STATE_IDX_W-1:0] result_route_q;
+
+  always_comb begin
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      head_decode[entry]   = (entry[IDX_W-1:0] >= head_idx);
+      retire_decode[entry] = (entry[IDX_W-1:0] < retire_idx);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    result_route_q <= result_route;
+  end
 
   default clocking cb @(posedge clk);
   endclocking
@@ -120,6 +157,34 @@ module cvy_sta_pred_chk (
   assert property (fail_q |-> fail_bits_q == no_bits[fail_idx_q])
   else $error("received-bits flag of failed entry %0d changed", $sampled(fail_idx_q));
 
+  // the route read across the register is the one of the result's entry
+  a_route_group :
+  assert property (route_group_q === fail_idx_q[IDX_W-1:LOW_W])
+  else $error("route group %0d differs from index %0d", $sampled(route_group_q), $sampled(fail_idx_q));
+
+  a_fail_route :
+  assert property (result_valid |=> fail_route == result_route_q)
+  else $error("route of result entry %0d read as %0d", $sampled(fail_idx_q), $sampled(fail_route));
+
+  // the open-entry masks and flags follow the head and retire pointers
+  a_head_mask :
+  assert property (head_mask == head_decode)
+  else $error("head mask %h, head %0d", $sampled(head_mask), $sampled(head_ptr));
+
+  a_retire_mask :
+  assert property (retire_mask == retire_decode)
+  else $error("retire mask %h, retire %0d", $sampled(retire_mask), $sampled(retire_ptr));
+
+  a_head_above :
+  assert property (head_above == {COPIES{head_idx >= retire_idx}})
+  else $error("head-above copies %b, head %0d retire %0d", $sampled(head_above),
+              $sampled(head_ptr), $sampled(retire_ptr));
+
+  a_all_granted :
+  assert property (all_granted == {COPIES{granted[PTR_W-1:IDX_W] != '0}})
+  else $error("all-granted copies %b, head %0d retire %0d", $sampled(all_granted),
+              $sampled(head_ptr), $sampled(retire_ptr));
+
   // a PDU passed over for its failed MAC is claimed, unmarked and has its result
   a_failed_settled :
   assert property ((failed & (~live | stale | wait_flag)) == '0)
@@ -156,5 +221,14 @@ bind cvy_sta_pred cvy_sta_pred_chk #(
     .stale_hit(stale_hit),
     .fail_q(u_mark.fail_q),
     .fail_idx_q(u_mark.fail_idx_q),
-    .fail_bits_q(u_mark.fail_bits_q)
+    .fail_bits_q(u_mark.fail_bits_q),
+    .result_valid(result_valid),
+    .result_idx(result_idx),
+    .route_flat(route_flat),
+    .route_group_q(u_mark.route_group_q),
+    .fail_route(u_mark.fail_route),
+    .head_mask(u_mark.head_mask),
+    .retire_mask(u_mark.retire_mask),
+    .head_above(u_mark.head_above),
+    .all_granted(u_mark.all_granted)
 );

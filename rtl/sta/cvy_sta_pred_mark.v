@@ -6,10 +6,10 @@ module cvy_sta_pred_mark (
     replay_route,
     result_valid,
     result_idx,
-    result_route,
     result_fail,
     retire_ptr,
-    head_ptr,
+    retire_next,
+    head_next,
     live,
     stale,
     wait_flag,
@@ -31,6 +31,10 @@ module cvy_sta_pred_mark (
   localparam IDX_W = $clog2(DEPTH);
   localparam PTR_W = ROQ_IDX_W + 1;
   localparam WIDE = 64;
+  localparam SPAN = 16;
+  localparam COPIES = (DEPTH + SPAN - 1) / SPAN;
+  localparam LOW_W = IDX_W - IDX_W / 2;
+  localparam GROUPS = DEPTH >> LOW_W;
 
   input wire clk;
   input wire rst_n;
@@ -39,10 +43,10 @@ module cvy_sta_pred_mark (
   input wire [STATE_IDX_W-1:0] replay_route;
   input wire result_valid;
   input wire [IDX_W-1:0] result_idx;
-  input wire [STATE_IDX_W-1:0] result_route;
   input wire result_fail;
   input wire [PTR_W-1:0] retire_ptr;
-  input wire [PTR_W-1:0] head_ptr;
+  input wire [PTR_W-1:0] retire_next;
+  input wire [PTR_W-1:0] head_next;
   input wire [DEPTH-1:0] live;
   input wire [DEPTH-1:0] stale;
   input wire [DEPTH-1:0] wait_flag;
@@ -57,6 +61,7 @@ module cvy_sta_pred_mark (
   output wire [DEPTH-1:0] stale_hit;
 
   integer entry;
+  integer group;
 
   // replay and failed-MAC events
   reg replay_q;
@@ -64,7 +69,9 @@ module cvy_sta_pred_mark (
   reg [STATE_IDX_W-1:0] replay_route_q;
   reg fail_q;
   reg [IDX_W-1:0] fail_idx_q;
-  reg [STATE_IDX_W-1:0] fail_route_q;
+  reg [GROUPS*STATE_IDX_W-1:0] group_route_q;
+  (* keep *) reg [IDX_W-LOW_W-1:0] route_group_q;
+  wire [STATE_IDX_W-1:0] fail_route;
   reg fail_bits_q;
   reg flush_q;
   wire [IDX_W-1:0] retire_idx;
@@ -73,10 +80,13 @@ module cvy_sta_pred_mark (
   wire fail_marks;
 
   // oldest stale entry
-  wire [PTR_W-1:0] granted;
-  wire [IDX_W-1:0] head_idx;
-  wire all_granted;
-  wire head_above;
+  wire [PTR_W-1:0] granted_next;
+  wire [IDX_W-1:0] head_idx_next;
+  wire [IDX_W-1:0] retire_idx_next;
+  reg [DEPTH-1:0] head_mask;
+  reg [DEPTH-1:0] retire_mask;
+  (* keep *) reg [COPIES-1:0] head_above;
+  (* keep *) reg [COPIES-1:0] all_granted;
   reg [DEPTH-1:0] open_now;
   reg [WIDE-1:0] eligible_vec;
   reg [WIDE-1:0] stale_wrap;
@@ -127,9 +137,21 @@ module cvy_sta_pred_mark (
     replay_idx_q   <= replay_idx;
     replay_route_q <= replay_route;
     fail_idx_q     <= result_idx;
-    fail_route_q   <= result_route;
     fail_bits_q    <= no_bits[result_idx];
   end
+
+  // The route of the result is read in two halves across the register, to
+  // keep most of the route mux off the result port and off the marks. The low
+  // index bits pick one route of each group, the kept high bits pick the group.
+  always @(posedge clk) begin
+    route_group_q <= result_idx[IDX_W-1:LOW_W];
+    for (group = 0; group < GROUPS; group = group + 1) begin
+      group_route_q[group*STATE_IDX_W+:STATE_IDX_W] <=
+          route_flat[{group[IDX_W-LOW_W-1:0], result_idx[LOW_W-1:0]}*STATE_IDX_W+:STATE_IDX_W];
+    end
+  end
+
+  assign fail_route = group_route_q[route_group_q*STATE_IDX_W+:STATE_IDX_W];
 
   assign fail_marks = fail_go && fail_bits_q;
   assign flush = flush_q;
@@ -149,7 +171,7 @@ module cvy_sta_pred_mark (
       mark[entry] = live[entry] && ((replay_q &&
           (route_flat[entry*STATE_IDX_W+:STATE_IDX_W] == replay_route_q) &&
           (entry[IDX_W-1:0] != replay_idx_q)) || (fail_marks && no_bits[entry] &&
-          (route_flat[entry*STATE_IDX_W+:STATE_IDX_W] == fail_route_q) && younger[entry]));
+          (route_flat[entry*STATE_IDX_W+:STATE_IDX_W] == fail_route) && younger[entry]));
     end
   end
 
@@ -158,20 +180,34 @@ module cvy_sta_pred_mark (
   // one is not picked meanwhile, because it would only find the older one
   // stale and be sent back, again and again, ahead of the fronts. Entries
   // below the retire index have wrapped.
-  assign granted = head_ptr - retire_ptr;
-
   // An entry is open when it lies outside the granted span from the retire
-  // index to the head. It is decoded from both indices instead of compared
-  // with the count, which reaches each entry only as the flag of a full span.
-  assign head_idx = head_ptr[IDX_W-1:0];
-  assign all_granted = (granted[PTR_W-1:IDX_W] != {(PTR_W - IDX_W) {1'b0}});
-  assign head_above = (head_idx >= retire_idx);
+  // index to the head. The span is kept as two registered masks and two flags
+  // loaded from the pointers' next values, so no decode of the pointers
+  // reaches the pick. The flags are kept in copies of at most SPAN loads.
+  assign granted_next = head_next - retire_next;
+  assign head_idx_next = head_next[IDX_W-1:0];
+  assign retire_idx_next = retire_next[IDX_W-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_mask <= {DEPTH{1'b1}};
+      retire_mask <= {DEPTH{1'b0}};
+      head_above <= {COPIES{1'b1}};
+      all_granted <= {COPIES{1'b0}};
+    end else begin
+      for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+        head_mask[entry]   <= (entry[IDX_W-1:0] >= head_idx_next);
+        retire_mask[entry] <= (entry[IDX_W-1:0] < retire_idx_next);
+      end
+      head_above <= {COPIES{head_idx_next >= retire_idx_next}};
+      all_granted <= {COPIES{granted_next[PTR_W-1:IDX_W] != {(PTR_W - IDX_W) {1'b0}}}};
+    end
+  end
 
   always @(*) begin
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin
-      open_now[entry] = !all_granted && (head_above ?
-          ((entry[IDX_W-1:0] >= head_idx) || (entry[IDX_W-1:0] < retire_idx)) :
-          ((entry[IDX_W-1:0] >= head_idx) && (entry[IDX_W-1:0] < retire_idx)));
+      open_now[entry] = !all_granted[entry/SPAN] && (head_above[entry/SPAN] ?
+          (head_mask[entry] || retire_mask[entry]) : (head_mask[entry] && retire_mask[entry]));
     end
   end
 
@@ -229,6 +265,6 @@ module cvy_sta_pred_mark (
   assign unused_pick_bits = ^stale_pick;
 
   // only whether every entry is granted is taken from the count
-  assign unused_granted_bits = ^granted[IDX_W-1:0];
+  assign unused_granted_bits = ^{granted_next[IDX_W-1:0], retire_ptr[PTR_W-1:IDX_W]};
 
 endmodule

@@ -39,7 +39,8 @@ module cvy_sta_roq (
     rewind,
     rewind_entry,
     rewind_end_idx,
-    head_ptr
+    head_ptr,
+    head_next
 );
 
   `include "cvy_defs.vh"
@@ -96,6 +97,7 @@ module cvy_sta_roq (
   input wire [ROQ_IDX_W-1:0] rewind_entry;
   input wire [ROQ_IDX_W-1:0] rewind_end_idx;
   output wire [PTR_W-1:0] head_ptr;
+  output reg [PTR_W-1:0] head_next;
 
   // queue pointers, one wrap bit above the index
   reg [PTR_W-1:0] wr_ptr;
@@ -226,6 +228,17 @@ module cvy_sta_roq (
   assign rewind_back = head_idx - rewind_idx;
   assign rewind_end_back = end_rd[IDX_W-1:0] - rewind_end_idx[IDX_W-1:0];
 
+  // the next head is also passed to the predictor's open-entry masks
+  always @(*) begin
+    if (rewind) begin
+      head_next = head - {{(PTR_W - IDX_W) {1'b0}}, rewind_back};
+    end else if (cmt_grant) begin
+      head_next = head + 1'b1;
+    end else begin
+      head_next = head;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head <= {PTR_W{1'b0}};
@@ -233,13 +246,12 @@ module cvy_sta_roq (
       cmt_ready <= 1'b0;
       head_last <= 1'b0;
     end else begin
+      head <= head_next;
       if (rewind) begin
-        head <= head - {{(PTR_W - IDX_W) {1'b0}}, rewind_back};
         end_rd <= end_rd - {{(ROQ_IDX_W - IDX_W) {1'b0}}, rewind_end_back};
         cmt_ready <= 1'b0;
         head_last <= last_of_end[rewind_idx];
       end else if (cmt_grant) begin
-        head <= head + 1'b1;
         if (head_last) begin
           end_rd <= end_rd + 1'b1;
         end
