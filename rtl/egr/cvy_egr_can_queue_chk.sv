@@ -145,9 +145,10 @@ module cvy_egr_can_queue_chk (
       head_copy == {GROUPS{q_valid[0]}} && last_copy == {GROUPS{q_valid[TOP]}} &&
       below_last_copy == {GROUPS{q_valid[TOP-1]}} && s2_copy == {GROUPS{in_valid_s2}});
 
+  // the key copies carry no reset, so the first cycle after reset is left out
   a_key_s1 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      key_s1 == {GROUPS{in_valid_s1 ? in_prio_s1 : {CAN_PRIO_W{1'b1}}}});
+      $past(rst_n) |-> key_s1 == {GROUPS{in_valid_s1 ? in_prio_s1 : {CAN_PRIO_W{1'b1}}}});
 
   // compare of the s2 entry, taken a cycle early, against the s1 entry
   a_new_le :

@@ -53,8 +53,10 @@ module cvy_egr_eth_fifo_chk #(
         g_slots.slot0_free == {GROUPS{!g_slots.slot_valid[0]}} &&
         g_slots.slot1_free == {GROUPS{!g_slots.slot_valid[1]}});
 
-    a_read_lands_free :
-    assert property (@(posedge clk) disable iff (!rst_n) u_ram.rd_en |-> !g_slots.staged || g_slots.move);
+    // an entry held in the read register while both slots are full stays there
+    a_held_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        g_slots.staged && !g_slots.move |=> $stable(u_ram.rd_data));
 
     a_move_to_free :
     assert property (@(posedge clk) disable iff (!rst_n)
