@@ -45,15 +45,20 @@ async def test_backpressure(dut):
     env.finish(errors)
 
 
+async def start_unpacked(dut):
+    """Starts the block with random tunnel templates and no packing."""
+    env = CvyEnv(dut)
+    traffic = Traffic(env.rng)
+    await env.start()
+    templates = [random_template(env.rng) for _ in range(NUM_ETH)]
+    await configure_tunnels(env, templates, pack_mask=0, flush_ns=1000)
+    return env, env.rng, traffic
+
+
 @cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_slow_port(dut):
     """A port at 1 Gb/s spaces its frames by their time on the wire."""
-    env = CvyEnv(dut)
-    rng = env.rng
-    traffic = Traffic(rng)
-    await env.start()
-    templates = [random_template(rng) for _ in range(NUM_ETH)]
-    await configure_tunnels(env, templates, pack_mask=0, flush_ns=1000)
+    env, rng, traffic = await start_unpacked(dut)
     slow = rng.randrange(NUM_ETH)
     await env.write(port_reg(slow, REG_PORT_SPEED), 1)
     routes = Routes(env, traffic)
@@ -78,12 +83,7 @@ async def wait_frames(env, monitor, count, limit=6000):
 async def test_speed_lowered(dut):
     """A port lowered from 10 Gb/s while idle spaces the next frames at
     the new speed."""
-    env = CvyEnv(dut)
-    rng = env.rng
-    traffic = Traffic(rng)
-    await env.start()
-    templates = [random_template(rng) for _ in range(NUM_ETH)]
-    await configure_tunnels(env, templates, pack_mask=0, flush_ns=1000)
+    env, rng, traffic = await start_unpacked(dut)
     port = rng.randrange(NUM_ETH)
     source = rng.choice([other for other in range(NUM_ETH) if other != port])
     action = traffic.action("eth", dest=1 << (PORT_ETH0 + port))
