@@ -146,12 +146,13 @@ report.
 Latest figures
 --------------
 
-Taken with ``make synth JOBS=3`` (820 s) on the RTL of this release. The
-design misses 600 MHz at the slow corner by 102.4 ps in the egress and by
-31.6 ps in the order and state unit. Figures move between runs, because
-synthesis trades spare time for area until a path only just meets, and
-because nets of high fan-out are timed before any repair. The table after
-the per-unit figures shows how far they moved on this release.
+Taken with ``make synth JOBS=3`` (344 s, 7.6 GB) on the final RTL. The
+design meets 600 MHz at the slow corner with 17.7 ps to spare, in the
+egress, from ``can_tx_ready`` into a CAN transmitter's byte mask. Figures
+move between runs, because synthesis trades spare time for area until a
+path only just meets by its own estimate, and because nets of high fan-out
+are timed before any repair. The table after the per-unit figures shows
+how far they moved between runs on different RTL.
 
 .. list-table:: Design
    :header-rows: 1
@@ -159,19 +160,19 @@ the per-unit figures shows how far they moved on this release.
    * - figure
      - value
    * - cells
-     - 1,569,142
+     - 1,611,512
    * - registers
-     - 381,244
+     - 392,074
    * - cell and macro area
-     - 529,992 um\ :sup:`2`
+     - 533,516 um\ :sup:`2`
    * - macros
      - 760: 452 ``fakeregfile_128x64``, 89 ``fakeregfile_32x46``,
        180 ``fakeregfile_64x64``, 22 ``fakeram7_2048x39``,
        16 ``fakeram7_256x256``, 1 ``fakeram7_128x64``
    * - worst setup slack
-     - -102.4 ps
+     - 17.7 ps
    * - total negative slack
-     - -11,077.2 ps
+     - 0.0 ps
 
 .. list-table:: Setup slack per unit
    :header-rows: 1
@@ -183,132 +184,133 @@ the per-unit figures shows how far they moved on this release.
      - failing
      - worst slack (ps)
    * - ``u_ing``
-     - 94,559
+     - 95,403
      - 24,986
      - 28,512
      - 0
-     - 155.9
+     - 130.7
    * - ``u_buf``
-     - 11,656
+     - 11,372
      - 2,460
      - 15,458
      - 0
-     - 204.7
+     - 191.6
    * - ``u_lkp``
-     - 71,718
+     - 70,877
      - 17,945
      - 18,857
      - 0
-     - 255.9
+     - 207.2
    * - ``u_sta``
-     - 389,357
-     - 97,806
-     - 111,202
-     - 3
-     - -31.6
-   * - ``u_mac``
-     - 128,832
-     - 22,810
-     - 24,429
+     - 390,052
+     - 98,733
+     - 112,129
      - 0
-     - 8.6
+     - 155.0
+   * - ``u_mac``
+     - 136,704
+     - 22,845
+     - 24,464
+     - 0
+     - 190.1
    * - ``u_rel``
-     - 200,956
+     - 205,111
      - 44,205
      - 64,728
      - 0
-     - 47.6
+     - 176.1
    * - ``u_egr``
-     - 618,680
-     - 157,524
-     - 158,782
-     - 201
-     - -102.4
+     - 647,344
+     - 167,392
+     - 168,650
+     - 0
+     - 17.7
    * - ``u_csr``
-     - 52,997
+     - 54,260
      - 13,487
      - 13,882
      - 0
-     - 13.4
+     - 138.9
    * - output and input ports
      -
      -
      - 2,019
      - 0
-     - 459.5
+     - 428.8
 
 The cell counts of the units do not add up to the total, because the buffer
 read mux and the port buffers of the top are counted only there.
 
-The egress paths run from the output slot's valid flags
-(``g_eth[*].u_eth.u_out.slot_valid``) into the read of the beat FIFO's RAM
-(148 endpoints) and from a CAN transmitter's ``frame_open`` into its queue's
-priority fields, through only 10 to 11 levels of logic, so their delay is
-that of nets of high fan-out that the run did not buffer. The egress RTL
-has not changed since the runs below, in which the egress met. The order
-and state paths run from ``u_pred.found_wrapped_s3`` into the predictor's
-``failed`` and ``wait_flag`` flags.
+Most paths that failed in a run went through few levels of logic behind a
+register or a late input that fans out to many loads on one unbuffered net.
+The RTL avoids that pattern where a run found it: a select decided a cycle
+ahead and kept in register copies of 16 loads or fewer (``(* keep *)``, or
+synthesis joins the copies), a decode registered from the next value of the
+register it decodes, and a late flag taken by the last gate of a path.
+Examples are the output queue and the slot head of the Ethernet egress, the
+CAN transmit queue's entry selects, the MAC unit's one-hot calendar rings,
+and the order and state unit's head and retire masks.
 
-Each run below took the whole design, on the RTL named. Between runs on the
-same RTL of a unit its worst slack moved by up to 200 ps, which is why a
-fix was also judged by the unit's own run and its layout.
+Each run below took the whole design on the RTL named, with three threads.
 
-.. list-table:: Full-design runs of this release (worst slack per unit, ps)
+.. list-table:: Full-design runs (worst slack per unit, ps)
    :header-rows: 1
 
    * - RTL
-     - threads
      - ing
      - sta
      - mac
      - egr
      - csr
      - others
-   * - before the timing changes of this release
-     - 2
-     - -26.1
-     - -254.1
-     - 207.6
-     - 24.1
-     - 94.1
-     - 22.9 or more
-   * - order and state and first ingress change
-     - 2
-     - 45.2
-     - 67.8
-     - 50.5
-     - 11.1
-     - -67.5
-     - 86.8 or more
-   * - with the MAC latency change
-     - 2
-     - -155.5
-     - 4.1
-     - 103.8
-     - 11.0
-     - -32.2
-     - 97.3 or more
-   * - this release
-     - 3
+   * - before the changes below
      - 155.9
      - -31.6
      - 8.6
      - -102.4
      - 13.4
      - 47.6 or more
+   * - egress output and pacing, CAN queue selects, MAC rings, predictor
+       stage 2 choice
+     - 163.0
+     - -104.6
+     - 168.1
+     - -95.8
+     - 106.1
+     - 55.6 or more
+   * - final: with the CAN compare, the late FIFOs' slot head, the mark's
+       registered masks and the split route read
+     - 130.7
+     - 155.0
+     - 190.1
+     - 17.7
+     - 138.9
+     - 176.1 or more
+   * - final with a changed decision merge search and chunk header load,
+       not kept
+     - 187.4
+     - -65.4
+     - 238.2
+     - -137.7
+     - 49.4
+     - 65.4 or more
 
-The ingress path of the third run (``beat_index_s7`` through a decode with
-87 loads into the channel FIFO's count) and the register unit's counter
-bank loop of the second and third runs were mended at their cause, and each
-unit's own run and layout meet. The order and state unit's own run meets
-with 77.7 ps and its layout with 36.9 ps.
+The second run's order and state paths ran from the reorder head through a
+per-entry decode of the head index, on nets of 74, 40 and 43 loads, into
+the mark's pick and eligible vectors, and its egress path from the decision
+merge's read flag through a ripple-built lowest-bit search. The last row
+shows that changes to the egress alone moved the order and state unit's
+worst slack by 220 ps, on paths whose RTL was the same in both runs (the
+failed route's broadcast to the 64 route compares of the mark). Those
+egress changes were therefore not kept.
 
 Unit runs
 ---------
 
-Each unit was last synthesized alone with ``make synth UNIT=<unit>`` on two or
-three threads. A unit run times the unit's ports against the same 30 % budget as
-the full design, so its figures differ from the unit's row above.
+Each unit was last synthesized alone with ``make synth UNIT=<unit>`` on two
+threads (the order and state unit within ``make pnr UNIT=sta``). A unit run
+times the unit's ports against the same 30 % budget as the full design, so
+its figures differ from the unit's row above.
 
 .. list-table::
    :header-rows: 1
@@ -339,47 +341,35 @@ the full design, so its figures differ from the unit's row above.
      - 126.6
      - a store's ``dead`` flag into the cell write data port
    * - ``cvy_mac``
-     - 129,750
-     - 22,946
-     - 72.7
-     - see the MAC unit's latency change below
+     - 129,424
+     - 22,981
+     - 143.8
+     - candidate window into ``mac_cand_next``
    * - ``cvy_sta``
-     - 394,918
-     - 99,650
-     - 77.7
-     - state RAM read into ``value_s7``
+     - 395,560
+     - 100,573
+     - 31.5
+     - failed route's broadcast to the route compares into ``stale``
    * - ``cvy_rel``
      - 241,908
      - 55,516
      - 5.1
      - time port into the take decision
    * - ``cvy_egr``
-     - 657,150
-     - 157,533
-     - 63.9
-     - chunk state into the descriptor FIFO read
+     - 646,138
+     - 167,401
+     - -100.4
+     - chunk state into the tunnel header register (267 endpoints), and
+       -20.9 ps into the descriptor FIFO read pointer
 
-The MAC unit's slot now adds the first round key and selects the operation
-in its own register stage, so the first S-boxes see only registers and the
-chain value, and the candidate distance forms its upper half for both
-carries. Paths into the first round went from 242.5 ps to 500.0 ps. The
-CAN adapter of the ingress loads its beat and header registers without
-``can_rx_valid`` in their enables, which took the header stamp from 375.3 ps
-to 697.0 ps. The egress output stage is a two-entry queue with pointers of
-its own, the Ethernet descriptor request leaves from a register, the CAN
-queue's compare flags are registered a cycle earlier and the beat FIFO's
-stop flag is a register; its run went from -0.4 ps to 34.6 ps.
-
-In this release the order and state unit's re-prediction pick tests the
-commit grant a cycle early, so the head and retire pointers no longer reach
-the predictor's entry flags (0.7 ps before). The ingress store's phase
-register waits for its steps instead of the record pop, and the record
-stage's first-beat decode is registered in copies of bounded fan-out
-(49.9 ps before). The register unit's counter bank selects among sums
-through registered one-hot enables and adds with a carry select, so
-synthesis can no longer put one adder behind the forwarding select
-(4.1 ps before). The MAC unit's latency change moved its worst path
-(24.9 ps before).
+The egress misses in its own run, while it meets in the full design. Its
+failing paths start at the chunk stage's state register, whose decode
+enables the 384-bit tunnel header register on one net. A change that loads
+that register in groups under kept copies of the idle decode met in the
+Ethernet channels, but the unit run then missed by 21.6 ps from
+``can_tx_ready`` into a CAN transmitter's byte mask, and the full-design
+run missed in two units (last row above), so it was not kept. Without a
+unit run that meets, the egress was not laid out on this RTL (see Layout).
 
 Layout
 ------
@@ -537,12 +527,12 @@ the RTL with ``make equiv UNIT=<unit> EQ_NETLIST=<routed netlist>``.
      - 55.9 / 11.6
      - proved
    * - ``cvy_mac``
-     - 142,575
+     - 142,658
      - 28
      - 43 %
      - every net, 0
-     - 314.1 / 739.5
-     - 42.7 / 3.7
+     - 331.1 / 731.3
+     - 47.7 / 10.0
      - proved
    * - ``cvy_rel``
      - 337,415
@@ -553,34 +543,35 @@ the RTL with ``make equiv UNIT=<unit> EQ_NETLIST=<routed netlist>``.
      - 50.3 / 11.3
      - proved
    * - ``cvy_sta``
-     - 596,229
+     - 606,750
      - 202
      - 47 %
      - every net, 0
-     - 36.9 / 547.9
-     - 18.5 / 4.3
+     - 13.0 / 627.9
+     - 9.8 / 9.5
      - proved
-   * - ``cvy_egr``
+   * - ``cvy_egr``, RTL before the egress changes of the final RTL
      - 801,651
      - 20
      - 46 %
      - every net, 0
      - -53.3 / 632.0
      - 47.3 / 6.4
-     - proved
+     - proved (that RTL)
 
-The buffer, lookup and MAC units were laid out with a minimum port delay of
-0 on every port, which covers the split. With that setting the order and state unit missed
-setup at the slow corner by 37.4 ps, on paths from ``mac_req_room`` behind
-hold buffers that covered the whole clock tree of the unit. With the port
-delays above, its hold buffers fell from 158,684 to 127,457 and the paths
-from this port pass. Most of the remaining buffers cover the skew of the
-unit's own clock tree (290 ps to 580 ps at the slow corner). The register
-unit, the ingress, the order and state unit, the release unit and the
-egress were laid out on the RTL of this release with the settings above,
-and so was the MAC unit, which has no port at the block's pins. The buffer
-and lookup units were laid out on their RTL before the last timing changes
-of the MAC unit, the ingress and the egress, which do not touch them. The first layout of the ingress on this RTL missed setup at the slow
+The buffer and lookup units were laid out with a minimum port delay of 0 on
+every port, which covers the split, and every other unit with the port
+delays above. Hold buffers behind an input from another unit cover the skew
+of the receiving unit's own clock tree (290 ps to 580 ps at the slow corner
+in the order and state unit), and setup pays for them, so a path from such
+an input must carry little logic before its first register. In the order
+and state unit the MAC result tag therefore reaches the failed route's
+register only through an eight-way select, and the group of eight is
+selected in the next cycle. The MAC unit and the order and state unit were
+laid out on the final RTL, and the register unit, the ingress and the
+release unit on RTL that the final RTL leaves unchanged. The buffer and
+lookup units were laid out on earlier RTL that has not changed in function
+since. The first layout of the ingress on this RTL missed setup at the slow
 corner by 2.5 ps, from ``eth_rx_tvalid`` through about 20 hold pads into
 the enables of the receive beat registers. Those registers now load in every
 cycle the port is ready, so the pin reaches only the valid flag.
@@ -608,16 +599,15 @@ configuration now repairs hold to a margin of 10 ps
 (``HOLD_SLACK_MARGIN``), and the release unit passes with it (see the
 table). The buffer, lookup and MAC units were laid out with a margin of 0.
 
-The egress (657,150 cells before layout, the largest unit) is routed clean
-but misses setup at the slow corner by 53.3 ps, on paths from the template
-configuration inputs (``cfg_tpl_ip_dst``) through the adder of the template
-checksum into ``u_prep.base_b_s1``. The configuration inputs carry the
-split minimum of 150 ps, and the clock tree of the unit is 430 ps to 520 ps
-deep at the slow corner, so hold repair puts buffers behind those inputs
-that setup then pays for. The run before, on the RTL before the class
-priority change, missed by 98.3 ps on the same paths. Registering the
-template fields before the adder takes the path off the port. That change
-was tried, and its unit synthesis then missed by 7.8 ps on an unrelated
-path (chunk state into the PDU FIFO read pointer), so it was taken back
-and the egress was not laid out again. Its routed netlist is proved equal
-to the RTL. The layout took 47 minutes.
+The egress was laid out on its RTL before the egress changes of the final
+RTL (the Ethernet output queue and pacing, the slot head of the beat and
+late-write FIFOs, and the CAN queue's selects), and that routed netlist is
+proved equal to that RTL. It is routed clean but misses setup at the slow
+corner by 53.3 ps, on paths from the template configuration inputs
+(``cfg_tpl_ip_dst``) through the adder of the template checksum into
+``u_prep.base_b_s1``. The configuration inputs carry the split minimum of
+150 ps, and the clock tree of the unit is 430 ps to 520 ps deep at the slow
+corner, so hold repair puts buffers behind those inputs that setup then
+pays for. The egress of the final RTL was not laid out, because its own
+synthesis run misses (see Unit runs). The layouts of the MAC unit and the
+order and state unit took 120 s and 619 s on three cores.

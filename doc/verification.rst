@@ -968,17 +968,17 @@ synthesis summary, macros included.
      - 1,279 s
      - 1.9 GB
    * - mac
-     - 130,006
+     - 129,215
      - ``test_reset_x``
      - passed
-     - 402 s
-     - 2.1 GB
+     - 148 s
+     - 2.4 GB
    * - mac
-     - 130,006
+     - 129,215
      - ``test_ethertype_not_tunnel``
      - passed
-     - 606 s
-     - 2.2 GB
+     - 227 s
+     - 2.5 GB
    * - rel
      - 205,904
      - ``test_reset_x``
@@ -992,40 +992,35 @@ synthesis summary, macros included.
      - 2,410 s
      - 4.6 GB
    * - sta
-     - 389,718
+     - 390,052
      - ``test_reset_x``
      - passed
-     - 1,316 s
-     - 5.4 GB
+     - 544 s
+     - 5.7 GB
    * - sta
-     - 389,718
+     - 390,052
      - ``test_ethertype_not_tunnel``
      - passed
-     - 1,973 s
-     - 5.4 GB
+     - 849 s
+     - 5.7 GB
    * - egr
-     - 618,930
+     - 647,344
      - ``test_reset_x``
      - passed
-     - 2,146 s
-     - 9.4 GB
+     - 963 s
+     - 9.8 GB
    * - egr
-     - 618,930
+     - 647,344
      - ``test_ethertype_not_tunnel``
      - passed
-     - 3,398 s
-     - 9.6 GB
+     - 1,519 s
+     - 10.0 GB
 
-A first ``rel`` run of ``test_ethertype_not_tunnel`` under a shortened
-limit (``GLS_TIMEOUT=2100``) was stopped and counted as failed, and the
-run in the table used the default limit. The rows of the MAC unit come
-from the netlist of the RTL of this release. Those of the order and state
-unit come from a netlist of its RTL of this release taken before the last
-MAC and ingress changes, which it does not contain. Those of the register
-unit and the egress come from a netlist taken before this release's changes
-of the counter bank, the order and state unit, the ingress and the MAC
-unit, so the register unit's rows are of its RTL before the counter bank
-change. A first run of the egress's ``test_ethertype_not_tunnel`` was
-stopped when other jobs beside it left the machine short of memory, and the
-row is that of the second run. The buffer, lookup, ingress and release rows
-are of earlier RTL.
+The rows of the MAC unit come from a full-design netlist that holds its
+final RTL, and those of the order and state unit and the egress from the
+full-design netlist of the final RTL (worst slack 17.7 ps). The register
+unit's rows are of its RTL before the counter bank change, and the buffer,
+lookup, ingress and release rows are of earlier RTL. A first ``rel`` run
+of ``test_ethertype_not_tunnel`` under a shortened limit
+(``GLS_TIMEOUT=2100``) was stopped and counted as failed, and the run in
+the table used the default limit.
