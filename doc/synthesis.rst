@@ -368,7 +368,9 @@ enables the 384-bit tunnel header register on one net. A change that loads
 that register in groups under kept copies of the idle decode met in the
 Ethernet channels, but the unit run then missed by 21.6 ps from
 ``can_tx_ready`` into a CAN transmitter's byte mask, and the full-design
-run missed in two units (last row above), so it was not kept. Without a
+run missed in two units (last row above). With the transmitter's beat also
+registered unmasked beside its mask, the unit run missed by 143.2 ps in the
+chunk stage. None of these changes was kept. Without a
 unit run that meets, the egress was not laid out on this RTL (see Layout).
 
 Layout
