@@ -458,8 +458,11 @@ frames, the frame it is sending and at most that one frame fetched ahead. A
 frame that finds its queue full is dropped for that port as egress full. The
 port is paced to ``PORT_SPEED`` Gb/s: a frame of ``L`` bytes as sent
 (after padding) occupies ``(L + 24) * 8 / PORT_SPEED`` ns from up to one
-cycle before its first beat, counting the FCS and 20 bytes of preamble and
-gap, and the next frame does not start earlier. A new ``PORT_SPEED``
+cycle before its first beat is first offered (``tvalid`` high), or, when
+that beat is offered in the cycle after the previous frame's last beat was
+taken, from up to one cycle before that last beat was first offered,
+counting the FCS and 20 bytes of preamble and gap, and the next frame does
+not start earlier. A new ``PORT_SPEED``
 applies from the third cycle after the cycle that writes it, also to the
 rest of the time of a frame already started.
 
