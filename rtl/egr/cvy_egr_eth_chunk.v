@@ -48,6 +48,12 @@ module cvy_egr_eth_chunk (
   localparam CNT_W = 4;
   localparam COST_W = 16;
   localparam LANE_W = 2;
+  localparam LANES = CELL_W / BEAT_W;
+  localparam HDR_BEATS = HDR_BYTES / 8;
+  localparam HDR_BEAT_W = 3;
+  localparam GROUP_W = 16;
+  localparam GROUPS = BEAT_W / GROUP_W;
+  localparam HDR_GROUPS = HDR_W / GROUP_W;
   localparam [CNT_W-1:0] FULL_CHUNK = 4'd8;
   localparam [CNT_W-1:0] HALF_CHUNK = 4'd4;
   localparam [CNT_W-1:0] PDU_TAIL = PDU_HDR_BYTES - 8;
@@ -116,8 +122,30 @@ module cvy_egr_eth_chunk (
   reg [PCP_W-1:0] pcp;
   reg [HDR_W-1:0] hdr;
   reg [HDR_LEN_W-1:0] hdr_rem;
+  reg [HDR_BEAT_W-1:0] hdr_beat;
   reg [COUNT_W-1:0] left;
   reg [PAD_W-1:0] pad_rem;
+  reg idle;
+  reg in_ph1;
+
+  // The header and the frame fields load in every idle cycle and are read
+  // only after prep_take, which keeps prep_take and advance off their
+  // enables. Each copy of the idle flag loads 16 bits or fewer.
+  (* keep *) reg [HDR_GROUPS-1:0] hdr_idle;
+  (* keep *) reg [1:0] field_idle;
+
+  // ck_data loads on every advance and is read only under ck_valid. Each
+  // group of 16 bits takes its advance and its source selects from register
+  // copies of its own, decided a cycle ahead from the next state and lane.
+  (* keep *) reg [GROUPS-1:0] ck_valid_copy;
+  (* keep *) reg [GROUPS*LANES-1:0] lane_sel;
+  (* keep *) reg [GROUPS*HDR_BEATS-1:0] hdr_sel;
+  (* keep *) reg [GROUPS-1:0] head_sel;
+  (* keep *) reg [GROUPS-1:0] tail_sel;
+  (* keep *) reg [1:0] shift_sel;
+  (* keep *) reg tpid_sel;
+  (* keep *) reg tci_sel;
+  (* keep *) reg dei_sel;
 
   // sent length and cost
   reg eth_c1;
@@ -128,23 +156,34 @@ module cvy_egr_eth_chunk (
   reg [LEN_W:0] wire_c3;
 
   reg emit;
-  reg [BEAT_W-1:0] next_data;
   reg [CNT_W-1:0] next_count;
   reg next_last;
   reg [ST_W-1:0] next_state;
   reg pop_cell;
-  reg pop_pdu;
   reg decide;
 
+  // values after an advance
+  reg [ST_W-1:0] state_n;
+  reg [LANE_W-1:0] lane_n;
+  reg first_n;
+  reg ins_n;
+  reg [VM_W-1:0] vmode_n;
+  reg [HDR_BEAT_W-1:0] beat_n;
+  reg [LANES-1:0] lane_sel_n;
+  reg [HDR_BEATS-1:0] hdr_sel_n;
+  reg [GROUPS-1:0] override_n;
+  reg patch_n;
+  reg insert_first_n;
+  reg insert_second_n;
+  reg remove_n;
+
   wire advance;
-  wire [BEAT_W-1:0] lane_data;
+  wire [GROUPS-1:0] advance_group;
   wire [7:0] tpid_hi;
   wire [7:0] tpid_lo;
   wire has_tag;
   wire [VM_W-1:0] vmode_new;
-  wire [7:0] tci_hi;
-  wire [7:0] tci_ins_hi;
-  wire [7:0] tci_lo;
+  wire second_half;
   wire rem_last;
   wire [CNT_W-1:0] rem_count;
   wire hdr_last;
@@ -160,20 +199,18 @@ module cvy_egr_eth_chunk (
   wire [31:0] id_word;
   wire [BEAT_W-1:0] pdu_head;
   wire [BEAT_W-1:0] pdu_tail;
+  wire [BEAT_W-1:0] tag_data;
   wire end_pad;
 
   assign advance = !ck_valid || ck_ready;
+  assign advance_group = ~ck_valid_copy | {GROUPS{ck_ready}};
 
-  assign lane_data = cell_data[lane*BEAT_W+:BEAT_W];
   assign tpid_hi = cell_data[12*8+:8];
   assign tpid_lo = cell_data[13*8+:8];
   assign has_tag = ({tpid_hi, tpid_lo} == TPID_CTAG) || ({tpid_hi, tpid_lo} == TPID_STAG);
   assign vmode_new = (vlan_op == VLAN_SET) ? (has_tag ? VM_PATCH : VM_INSERT) :
       (vlan_op == VLAN_REMOVE) ? (has_tag ? VM_REMOVE : VM_PASS) : VM_PASS;
-  // a rewritten tag keeps its DEI, an inserted one has DEI 0
-  assign tci_hi = {pcp, lane_data[6*8+4], vid[11:8]};
-  assign tci_ins_hi = {pcp, 1'b0, vid[11:8]};
-  assign tci_lo = vid[7:0];
+  assign second_half = first_cell && (lane == 2'd1) && ins_second;
 
   assign rem_last = (rem <= {{(LEN_W - CNT_W) {1'b0}}, FULL_CHUNK});
   assign rem_count = rem_last ? rem[CNT_W-1:0] : FULL_CHUNK;
@@ -206,43 +243,34 @@ module cvy_egr_eth_chunk (
   };
   assign pdu_tail = {40'd0, desc_stamp[7:0], desc_stamp[15:8], desc_stamp[23:16]};
 
+  // Tag edits in lane 1 of the first cell. A rewritten tag keeps its DEI
+  // (bit 52 of the lane), an inserted one has DEI 0.
+  assign tag_data = {
+    {GROUP_W{tci_sel}} & {vid[7:0], pcp, 1'b0, vid[11:8]},
+    {GROUP_W{tpid_sel}} & {TPID_CTAG[7:0], TPID_CTAG[15:8]},
+    {GROUP_W{shift_sel[1]}} & cell_data[BEAT_W+48+:GROUP_W],
+    {GROUP_W{shift_sel[0]}} & cell_data[BEAT_W+32+:GROUP_W]
+  } | {{(BEAT_W - 53) {1'b0}}, dei_sel && cell_data[BEAT_W+52], 52'd0};
+
   always @* begin
     emit = 1'b0;
-    next_data = {BEAT_W{1'b0}};
     next_count = FULL_CHUNK;
     next_last = 1'b0;
     next_state = state;
     pop_cell = 1'b0;
-    pop_pdu = 1'b0;
     decide = 1'b0;
     case (state)
       ST_ETH: begin
         if (cell_valid) begin
           emit = 1'b1;
-          next_data = lane_data;
           next_count = rem_count;
           if (first_cell && (lane == 2'd0)) begin
             decide = 1'b1;
           end
           if (first_cell && (lane == 2'd1)) begin
-            case (vmode)
-              VM_PATCH: next_data = {tci_lo, tci_hi, lane_data[47:0]};
-              VM_INSERT: begin
-                if (ins_second) begin
-                  next_data  = {32'd0, lane_data[63:32]};
-                  next_count = HALF_CHUNK;
-                end else begin
-                  next_data = {
-                    tci_lo, tci_ins_hi, TPID_CTAG[7:0], TPID_CTAG[15:8], lane_data[31:0]
-                  };
-                end
-              end
-              VM_REMOVE: begin
-                next_data  = {32'd0, lane_data[31:0]};
-                next_count = HALF_CHUNK;
-              end
-              default:  next_data = lane_data;
-            endcase
+            if (((vmode == VM_INSERT) && ins_second) || (vmode == VM_REMOVE)) begin
+              next_count = HALF_CHUNK;
+            end
           end else if (rem_last) begin
             pop_cell   = 1'b1;
             next_last  = !end_pad;
@@ -256,7 +284,6 @@ module cvy_egr_eth_chunk (
 
       ST_HDR: begin
         emit = 1'b1;
-        next_data = hdr[BEAT_W-1:0];
         next_count = hdr_count;
         if (hdr_last) begin
           next_state = ST_PH0;
@@ -266,16 +293,13 @@ module cvy_egr_eth_chunk (
       ST_PH0: begin
         if (pdu_valid && desc_valid) begin
           emit = 1'b1;
-          next_data = pdu_head;
           next_state = ST_PH1;
         end
       end
 
       ST_PH1: begin
         emit = 1'b1;
-        next_data = pdu_tail;
         next_count = PDU_TAIL;
-        pop_pdu = 1'b1;
         if (pdu_len != {PDU_LEN_W{1'b0}}) begin
           next_state = ST_PDATA;
         end else if (left != {{(COUNT_W - 1) {1'b0}}, 1'b1}) begin
@@ -289,7 +313,6 @@ module cvy_egr_eth_chunk (
       ST_PDATA: begin
         if (cell_valid) begin
           emit = 1'b1;
-          next_data = lane_data;
           next_count = rem_count;
           if (rem_last) begin
             pop_cell = 1'b1;
@@ -320,10 +343,85 @@ module cvy_egr_eth_chunk (
     endcase
   end
 
-  assign prep_take = advance && (state == ST_IDLE) && prep_valid;
+  // next state and lane
+  always @* begin
+    state_n = next_state;
+    lane_n = lane;
+    first_n = first_cell;
+    ins_n = ins_second;
+    vmode_n = vmode;
+    beat_n = hdr_beat;
+    case (state)
+      ST_IDLE: begin
+        if (prep_valid) begin
+          state_n = prep_tunnel ? ST_HDR : ST_ETH;
+          lane_n = {LANE_W{1'b0}};
+          first_n = 1'b1;
+          ins_n = 1'b0;
+          beat_n = {HDR_BEAT_W{1'b0}};
+        end
+      end
+
+      ST_ETH: begin
+        if (emit) begin
+          if (decide) begin
+            vmode_n = vmode_new;
+          end
+          if (first_cell && (lane == 2'd1) && (vmode == VM_INSERT) && !ins_second) begin
+            ins_n = 1'b1;
+          end else begin
+            lane_n = lane + 1'b1;
+            if (lane == 2'd3) begin
+              first_n = 1'b0;
+            end
+          end
+        end
+      end
+
+      ST_HDR: begin
+        beat_n = hdr_beat + 1'b1;
+      end
+
+      ST_PH1: begin
+        lane_n = {LANE_W{1'b0}};
+      end
+
+      ST_PDATA: begin
+        if (emit) begin
+          lane_n = lane + 1'b1;
+        end
+      end
+
+      default: begin
+      end
+    endcase
+  end
+
+  // data sources after an advance
+  always @* begin
+    patch_n = 1'b0;
+    insert_first_n = 1'b0;
+    insert_second_n = 1'b0;
+    remove_n = 1'b0;
+    if ((state_n == ST_ETH) && first_n && (lane_n == 2'd1)) begin
+      patch_n = (vmode_n == VM_PATCH);
+      insert_first_n = (vmode_n == VM_INSERT) && !ins_n;
+      insert_second_n = (vmode_n == VM_INSERT) && ins_n;
+      remove_n = (vmode_n == VM_REMOVE);
+    end
+    override_n[0] = insert_second_n;
+    override_n[1] = insert_second_n;
+    override_n[2] = insert_first_n || insert_second_n || remove_n;
+    override_n[3] = patch_n || insert_first_n || insert_second_n || remove_n;
+    lane_sel_n = {LANES{(state_n == ST_ETH) || (state_n == ST_PDATA)}} &
+        ({{(LANES - 1) {1'b0}}, 1'b1} << lane_n);
+    hdr_sel_n = {HDR_BEATS{state_n == ST_HDR}} & ({{(HDR_BEATS - 1) {1'b0}}, 1'b1} << beat_n);
+  end
+
+  assign prep_take = advance && idle && prep_valid;
   assign cell_pop  = advance && pop_cell;
-  assign pdu_pop   = advance && pop_pdu;
-  assign desc_pop  = advance && pop_pdu;
+  assign pdu_pop   = advance && in_ph1;
+  assign desc_pop  = advance && in_ph1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -333,78 +431,59 @@ module cvy_egr_eth_chunk (
       first_cell <= 1'b0;
       ins_second <= 1'b0;
       vmode <= VM_PASS;
-      len <= {LEN_W{1'b0}};
-      vlan_op <= {VLAN_OP_W{1'b0}};
-      vid <= {VID_W{1'b0}};
-      pcp <= {PCP_W{1'b0}};
-      hdr <= {HDR_W{1'b0}};
       hdr_rem <= {HDR_LEN_W{1'b0}};
+      hdr_beat <= {HDR_BEAT_W{1'b0}};
       left <= {COUNT_W{1'b0}};
       pad_rem <= {PAD_W{1'b0}};
+      idle <= 1'b1;
+      hdr_idle <= {HDR_GROUPS{1'b1}};
+      field_idle <= 2'b11;
+      in_ph1 <= 1'b0;
       ck_valid <= 1'b0;
-      ck_data <= {BEAT_W{1'b0}};
       ck_count <= {CNT_W{1'b0}};
       ck_last <= 1'b0;
     end else begin
       if (advance) begin
         ck_valid <= emit;
         if (emit) begin
-          ck_data  <= next_data;
           ck_count <= next_count;
           ck_last  <= next_last;
         end
-        state <= next_state;
+        state <= state_n;
+        lane <= lane_n;
+        first_cell <= first_n;
+        ins_second <= ins_n;
+        vmode <= vmode_n;
+        hdr_beat <= beat_n;
+        idle <= (state_n == ST_IDLE);
+        hdr_idle <= {HDR_GROUPS{state_n == ST_IDLE}};
+        field_idle <= {2{state_n == ST_IDLE}};
+        in_ph1 <= (state_n == ST_PH1);
 
         if (prep_take) begin
-          len <= prep_len;
-          vlan_op <= prep_vlan_op;
-          vid <= prep_vid;
-          pcp <= prep_pcp;
-          hdr <= prep_hdr;
           hdr_rem <= prep_hdr_len;
           left <= prep_count;
           pad_rem <= prep_tunnel ? prep_pad : {PAD_W{1'b0}};
           rem <= prep_len;
-          lane <= {LANE_W{1'b0}};
-          first_cell <= 1'b1;
-          ins_second <= 1'b0;
-          state <= prep_tunnel ? ST_HDR : ST_ETH;
         end
 
         // Ethernet lanes
-        if ((state == ST_ETH) && emit) begin
-          if (decide) begin
-            vmode <= vmode_new;
-          end
-          if (first_cell && (lane == 2'd1) && (vmode == VM_INSERT) && !ins_second) begin
-            ins_second <= 1'b1;
-            rem <= rem - {{(LEN_W - CNT_W) {1'b0}}, FULL_CHUNK};
-          end else begin
-            lane <= lane + 1'b1;
-            if (!(first_cell && (lane == 2'd1) && ins_second)) begin
-              rem <= rem - {{(LEN_W - CNT_W) {1'b0}}, FULL_CHUNK};
-            end
-            if (lane == 2'd3) begin
-              first_cell <= 1'b0;
-            end
-          end
+        if ((state == ST_ETH) && emit && !second_half) begin
+          rem <= rem - {{(LEN_W - CNT_W) {1'b0}}, FULL_CHUNK};
         end
 
         // tunnel header lanes
         if ((state == ST_HDR) && emit) begin
-          hdr <= {{BEAT_W{1'b0}}, hdr[HDR_W-1:BEAT_W]};
           hdr_rem <= hdr_rem - {{(HDR_LEN_W - CNT_W) {1'b0}}, FULL_CHUNK};
         end
 
         // PDU header and data
-        if (state == ST_PH1) begin
+        if (in_ph1) begin
           left <= left - 1'b1;
           rem  <= {{(LEN_W - PDU_LEN_W) {1'b0}}, pdu_len};
-          lane <= {LANE_W{1'b0}};
         end
         if ((state == ST_PDATA) && emit) begin
-          lane <= lane + 1'b1;
-          rem  <= rem - {{(LEN_W - CNT_W) {1'b0}}, FULL_CHUNK};
+          rem <= rem - {{(LEN_W - CNT_W) {1'b0}}, FULL_CHUNK};
         end
 
         if ((state == ST_PAD) && emit) begin
@@ -419,6 +498,102 @@ module cvy_egr_eth_chunk (
         end else begin
           pad_rem <= {PAD_W{1'b0}};
         end
+      end
+    end
+  end
+
+  // header and frame fields
+  genvar part;
+  generate
+    for (part = 0; part < HDR_GROUPS; part = part + 1) begin : g_hdr
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          hdr[part*GROUP_W+:GROUP_W] <= {GROUP_W{1'b0}};
+        end else if (hdr_idle[part]) begin
+          hdr[part*GROUP_W+:GROUP_W] <= prep_hdr[part*GROUP_W+:GROUP_W];
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      len <= {LEN_W{1'b0}};
+      vlan_op <= {VLAN_OP_W{1'b0}};
+      vid <= {VID_W{1'b0}};
+      pcp <= {PCP_W{1'b0}};
+    end else begin
+      if (field_idle[0]) begin
+        len <= prep_len;
+        vlan_op <= prep_vlan_op;
+      end
+      if (field_idle[1]) begin
+        vid <= prep_vid;
+        pcp <= prep_pcp;
+      end
+    end
+  end
+
+  // output data by groups of 16 bits
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      reg [GROUP_W-1:0] data;
+      integer source;
+
+      always @* begin
+        data = tag_data[group*GROUP_W+:GROUP_W];
+        for (source = 0; source < LANES; source = source + 1) begin
+          data = data | ({GROUP_W{lane_sel[group*LANES+source]}} &
+              cell_data[source*BEAT_W+group*GROUP_W+:GROUP_W]);
+        end
+        for (source = 0; source < HDR_BEATS; source = source + 1) begin
+          data = data | ({GROUP_W{hdr_sel[group*HDR_BEATS+source]}} &
+              hdr[source*BEAT_W+group*GROUP_W+:GROUP_W]);
+        end
+        data = data | ({GROUP_W{head_sel[group]}} & pdu_head[group*GROUP_W+:GROUP_W]);
+        data = data | ({GROUP_W{tail_sel[group]}} & pdu_tail[group*GROUP_W+:GROUP_W]);
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ck_valid_copy[group] <= 1'b0;
+          lane_sel[group*LANES+:LANES] <= {LANES{1'b0}};
+          hdr_sel[group*HDR_BEATS+:HDR_BEATS] <= {HDR_BEATS{1'b0}};
+          head_sel[group] <= 1'b0;
+          tail_sel[group] <= 1'b0;
+          ck_data[group*GROUP_W+:GROUP_W] <= {GROUP_W{1'b0}};
+        end else if (advance_group[group]) begin
+          ck_valid_copy[group] <= emit;
+          lane_sel[group*LANES+:LANES] <= lane_sel_n & {LANES{!override_n[group]}};
+          hdr_sel[group*HDR_BEATS+:HDR_BEATS] <= hdr_sel_n;
+          head_sel[group] <= (state_n == ST_PH0);
+          tail_sel[group] <= (state_n == ST_PH1);
+          ck_data[group*GROUP_W+:GROUP_W] <= data;
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shift_sel <= 2'b00;
+      tpid_sel <= 1'b0;
+      tci_sel <= 1'b0;
+      dei_sel <= 1'b0;
+    end else begin
+      if (advance_group[0]) begin
+        shift_sel[0] <= insert_second_n;
+      end
+      if (advance_group[1]) begin
+        shift_sel[1] <= insert_second_n;
+      end
+      if (advance_group[2]) begin
+        tpid_sel <= insert_first_n;
+      end
+      if (advance_group[3]) begin
+        tci_sel <= patch_n || insert_first_n;
+        dei_sel <= patch_n;
       end
     end
   end
