@@ -41,6 +41,8 @@ module cvy_egr_eth_prep (
   localparam PAD_W = 6;
   localparam SUM_W = 20;
   localparam PHASE_W = 3;
+  localparam GROUP_W = 16;
+  localparam GROUPS = HDR_W / GROUP_W;
   localparam [PHASE_W-1:0] PHASE_LAST = 3'd4;
   localparam [LEN_W-1:0] L2_PLAIN = 14;
   localparam [LEN_W-1:0] L2_TAGGED = 18;
@@ -78,10 +80,28 @@ module cvy_egr_eth_prep (
   output reg [VID_W-1:0] prep_vid;
   output reg [PCP_W-1:0] prep_pcp;
   output reg [COUNT_W-1:0] prep_count;
-  output reg [HDR_W-1:0] prep_hdr;
+  output wire [HDR_W-1:0] prep_hdr;
   output reg [HDR_LEN_W-1:0] prep_hdr_len;
   output reg [PAD_W-1:0] prep_pad;
   output reg [LEN_W-1:0] prep_sent_len;
+
+  // The configuration inputs are copied into plain registers first, so that
+  // the hold buffers behind the unit's inputs stay off the checksum adders. A
+  // write then takes effect one cycle later, which is allowed because these
+  // registers are written only while no frame that uses them is in flight.
+  reg [15:0] tun_etype;
+  reg [15:0] tun_udp_port;
+  reg tpl_udp;
+  reg tpl_vlan_en;
+  reg [47:0] tpl_dmac;
+  reg [47:0] tpl_smac;
+  reg [VID_W-1:0] tpl_vid;
+  reg [PCP_W-1:0] tpl_pcp;
+  reg [31:0] tpl_ip_src;
+  reg [31:0] tpl_ip_dst;
+  reg [15:0] tpl_udp_src;
+  reg [7:0] tpl_ttl;
+  reg [7:0] tpl_tos;
 
   // template checksum terms, refreshed every cycle
   reg [17:0] base_a_s1;
@@ -117,10 +137,53 @@ module cvy_egr_eth_prep (
   wire [HDR_W-1:0] hdr_be;
   wire [HDR_W-1:0] hdr_le;
   wire load;
+
+  // The pending header is taken from the frame registers in the cycle after
+  // its load, and from hdr_held, a copy of the output, in every later cycle.
+  // The frame registers still hold that frame then, because the next pop comes
+  // in that cycle at the earliest. The select is a register copy of the load
+  // for each 16 bits, so the late prep_take reaches only the copies. The
+  // copies carry keep, or synthesis joins them.
+  (* keep *) reg [GROUPS-1:0] hdr_fresh;
+  reg [HDR_W-1:0] hdr_held;
+
   genvar b;
+  genvar group;
 
   assign count  = vid[COUNT_W-1:0];
   assign ip_udp = udp ? IP_UDP_BYTES : {LEN_W{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tun_etype <= 16'd0;
+      tun_udp_port <= 16'd0;
+      tpl_udp <= 1'b0;
+      tpl_vlan_en <= 1'b0;
+      tpl_dmac <= 48'd0;
+      tpl_smac <= 48'd0;
+      tpl_vid <= {VID_W{1'b0}};
+      tpl_pcp <= {PCP_W{1'b0}};
+      tpl_ip_src <= 32'd0;
+      tpl_ip_dst <= 32'd0;
+      tpl_udp_src <= 16'd0;
+      tpl_ttl <= 8'd0;
+      tpl_tos <= 8'd0;
+    end else begin
+      tun_etype <= cfg_tun_etype;
+      tun_udp_port <= cfg_tun_udp_port;
+      tpl_udp <= cfg_tpl_udp;
+      tpl_vlan_en <= cfg_tpl_vlan_en;
+      tpl_dmac <= cfg_tpl_dmac;
+      tpl_smac <= cfg_tpl_smac;
+      tpl_vid <= cfg_tpl_vid;
+      tpl_pcp <= cfg_tpl_pcp;
+      tpl_ip_src <= cfg_tpl_ip_src;
+      tpl_ip_dst <= cfg_tpl_ip_dst;
+      tpl_udp_src <= cfg_tpl_udp_src;
+      tpl_ttl <= cfg_tpl_ttl;
+      tpl_tos <= cfg_tpl_tos;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -128,9 +191,9 @@ module cvy_egr_eth_prep (
       base_b_s1 <= 17'd0;
       base_s2   <= 19'd0;
     end else begin
-      base_a_s1 <= {2'b00, IP_VER_IHL, cfg_tpl_tos} + {2'b00, cfg_tpl_ttl, IP_PROTO_UDP} +
-          {2'b00, cfg_tpl_ip_src[31:16]} + {2'b00, cfg_tpl_ip_src[15:0]};
-      base_b_s1 <= {1'b0, cfg_tpl_ip_dst[31:16]} + {1'b0, cfg_tpl_ip_dst[15:0]};
+      base_a_s1 <= {2'b00, IP_VER_IHL, tpl_tos} + {2'b00, tpl_ttl, IP_PROTO_UDP} +
+          {2'b00, tpl_ip_src[31:16]} + {2'b00, tpl_ip_src[15:0]};
+      base_b_s1 <= {1'b0, tpl_ip_dst[31:16]} + {1'b0, tpl_ip_dst[15:0]};
       base_s2 <= {1'b0, base_a_s1} + {2'b00, base_b_s1};
     end
   end
@@ -163,9 +226,9 @@ module cvy_egr_eth_prep (
         busy <= 1'b1;
         phase <= {PHASE_W{1'b0}};
         {tunnel, pcp, vid, vlan_op, len} <= frame_data;
-        udp <= cfg_tpl_udp;
-        vlan_en <= cfg_tpl_vlan_en;
-        l2_len <= cfg_tpl_vlan_en ? L2_TAGGED : L2_PLAIN;
+        udp <= tpl_udp;
+        vlan_en <= tpl_vlan_en;
+        l2_len <= tpl_vlan_en ? L2_TAGGED : L2_PLAIN;
       end else if (busy && (phase != PHASE_LAST)) begin
         phase <= phase + 1'b1;
       end else if (load) begin
@@ -206,28 +269,46 @@ module cvy_egr_eth_prep (
   assign csum = ~fold[15:0];
   assign ip_hdr = {
     IP_VER_IHL,
-    cfg_tpl_tos,
+    tpl_tos,
     ip_total,
     16'h0000,
     16'h0000,
-    cfg_tpl_ttl,
+    tpl_ttl,
     IP_PROTO_UDP,
     csum,
-    cfg_tpl_ip_src,
-    cfg_tpl_ip_dst
+    tpl_ip_src,
+    tpl_ip_dst
   };
-  assign udp_hdr = {cfg_tpl_udp_src, cfg_tun_udp_port, udp_len, 16'h0000};
+  assign udp_hdr = {tpl_udp_src, tun_udp_port, udp_len, 16'h0000};
   assign rest = udp ? {ETYPE_IPV4, ip_hdr, udp_hdr, 2'b00, count} :
-      {cfg_tun_etype, 2'b00, count, 224'd0};
+      {tun_etype, 2'b00, count, 224'd0};
   assign hdr_be = vlan_en ?
-      {cfg_tpl_dmac, cfg_tpl_smac, TPID_CTAG, cfg_tpl_pcp, 1'b0, cfg_tpl_vid, rest, 8'h00} :
-      {cfg_tpl_dmac, cfg_tpl_smac, rest, 40'd0};
+      {tpl_dmac, tpl_smac, TPID_CTAG, tpl_pcp, 1'b0, tpl_vid, rest, 8'h00} :
+      {tpl_dmac, tpl_smac, rest, 40'd0};
 
   generate
     for (b = 0; b < HDR_BYTES; b = b + 1) begin : g_byte
       assign hdr_le[b*8+:8] = hdr_be[HDR_W-1-b*8-:8];
     end
   endgenerate
+
+  // pending header
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      assign prep_hdr[group*GROUP_W+:GROUP_W] = hdr_fresh[group] ?
+          hdr_le[group*GROUP_W+:GROUP_W] : hdr_held[group*GROUP_W+:GROUP_W];
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hdr_fresh <= {GROUPS{1'b0}};
+      hdr_held <= {HDR_W{1'b0}};
+    end else begin
+      hdr_fresh <= {GROUPS{load}};
+      hdr_held <= prep_hdr;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -238,7 +319,6 @@ module cvy_egr_eth_prep (
       prep_vid <= {VID_W{1'b0}};
       prep_pcp <= {PCP_W{1'b0}};
       prep_count <= {COUNT_W{1'b0}};
-      prep_hdr <= {HDR_W{1'b0}};
       prep_hdr_len <= {HDR_LEN_W{1'b0}};
       prep_pad <= {PAD_W{1'b0}};
       prep_sent_len <= {LEN_W{1'b0}};
@@ -251,7 +331,6 @@ module cvy_egr_eth_prep (
         prep_vid <= vid;
         prep_pcp <= pcp;
         prep_count <= count;
-        prep_hdr <= hdr_le;
         prep_hdr_len <= hdr_len;
         prep_pad <= pad;
         prep_sent_len <= sent_len;
