@@ -203,10 +203,10 @@ module cvy_egr_pack (
       if (take) begin
         wr_ptr <= wr_ptr_next;
       end
-      if (pdu_valid) begin
-        ring_wr_addr <= wr_ptr[RING_W-1:0];
-        ring_wr_data <= {pdu_id, pdu_ide, pdu_len, pdu_handle};
-      end
+
+      // the ring takes these only with ring_wr_en, so they load every cycle
+      ring_wr_addr <= wr_ptr[RING_W-1:0];
+      ring_wr_data <= {pdu_id, pdu_ide, pdu_len, pdu_handle};
 
       tf_push <= close;
       if (close) begin
