@@ -248,14 +248,13 @@ module cvy_egr (
     end
   end
 
+  // The data registers load in every cycle, because every reader takes them
+  // only under the registered valid flag. The valid inputs then reach no
+  // wide enable.
   always @(posedge clk) begin
-    if (buf_rd_rsp_valid) begin
-      rd_rsp_data_s1 <= buf_rd_rsp_data;
-      rd_rsp_next_s1 <= buf_rd_rsp_next;
-    end
-    if (buf_desc_rsp_valid) begin
-      desc_rsp_data_s1 <= buf_desc_rsp_data;
-    end
+    rd_rsp_data_s1 <= buf_rd_rsp_data;
+    rd_rsp_next_s1 <= buf_rd_rsp_next;
+    desc_rsp_data_s1 <= buf_desc_rsp_data;
   end
 
   generate

@@ -43,6 +43,10 @@ module cvy_egr_can_tx (
   localparam STD_ID_W = 11;
   localparam EXT_LOW_W = 18;
   localparam PRIO_IDE_BIT = EXT_LOW_W;
+  localparam HDR_W = CAN_ID_W + 4 + DLC_W;
+  localparam OUT_W = BEAT_W + HDR_W;
+  localparam GROUP_W = 16;
+  localparam GROUPS = (OUT_W + GROUP_W - 1) / GROUP_W;
 
   input clk;
   input rst_n;
@@ -68,15 +72,15 @@ module cvy_egr_can_tx (
   output reg sent_valid;
   output reg can_tx_valid;
   input can_tx_ready;
-  output reg [BEAT_W-1:0] can_tx_data;
+  output [BEAT_W-1:0] can_tx_data;
   output reg can_tx_last;
   output reg can_tx_error;
-  output reg [CAN_ID_W-1:0] can_tx_id;
-  output reg can_tx_ide;
-  output reg can_tx_fdf;
-  output reg can_tx_brs;
-  output reg can_tx_esi;
-  output reg [DLC_W-1:0] can_tx_dlc;
+  output [CAN_ID_W-1:0] can_tx_id;
+  output can_tx_ide;
+  output can_tx_fdf;
+  output can_tx_brs;
+  output can_tx_esi;
+  output [DLC_W-1:0] can_tx_dlc;
 
   // frame in hand, from pop until its decrement is handed over
   reg frame_open;
@@ -100,10 +104,26 @@ module cvy_egr_can_tx (
   reg [BEAT_BYTES-1:0] beat_keep;
   reg err_pending;
 
+  // Output beat and header, loaded in groups of 16 bits. Each group has a
+  // register copy of the beat's readiness, taken from the next values, so
+  // that the port's ready flag meets only the last gate of each enable. The
+  // last copy serves the beat counter and the output flags. The copies
+  // carry keep, or synthesis joins them.
+  reg [OUT_W-1:0] out_beat;
+  (* keep *) reg [GROUPS:0] beat_ready;
+
+  wire desc_have_next;
+  wire cell0_have_next;
+  wire cell1_have_next;
+  wire beats_open_next;
+  wire [BEAT_IDX_W-1:0] beat_next;
+  wire cell_ready_next;
+  wire ready_next;
+  wire [OUT_W-1:0] out_next;
+
   wire out_free;
   wire out_accept;
   wire need_cell1;
-  wire cell_ready;
   wire beat_load;
   wire beat_is_last;
   wire [FLEN_W-1:0] beat_end;
@@ -163,15 +183,12 @@ module cvy_egr_can_tx (
         desc_req_valid <= 1'b0;
       end
 
-      if (pop) begin
-        desc_have <= 1'b0;
-      end else if (desc_rsp_valid) begin
-        desc_have <= 1'b1;
-      end
+      desc_have <= desc_have_next;
     end
   end
 
   assign desc_req_handle = frame_handle;
+  assign desc_have_next = ~pop & (desc_have | desc_rsp_valid);
 
   // lengths above 64 cannot reach a CAN bus, so only the low bits are kept
   always @(posedge clk) begin
@@ -185,6 +202,8 @@ module cvy_egr_can_tx (
 
   // cell reads, the second one once the first has named it
   assign need_cell1 = frame_len > CELL_BYTES;
+  assign cell0_have_next = ~pop & (cell0_have | rd_rsp_valid);
+  assign cell1_have_next = ~pop & (cell1_have | (rd_rsp_valid & cell0_have));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -207,16 +226,8 @@ module cvy_egr_can_tx (
         cell1_asked <= 1'b1;
       end
 
-      if (pop) begin
-        cell0_have <= 1'b0;
-        cell1_have <= 1'b0;
-      end else if (rd_rsp_valid) begin
-        if (cell0_have) begin
-          cell1_have <= 1'b1;
-        end else begin
-          cell0_have <= 1'b1;
-        end
-      end
+      cell0_have <= cell0_have_next;
+      cell1_have <= cell1_have_next;
     end
   end
 
@@ -241,8 +252,7 @@ module cvy_egr_can_tx (
   // beat selection, bytes past the length read as zero
   assign out_free = ~can_tx_valid | can_tx_ready;
   assign out_accept = can_tx_valid & can_tx_ready;
-  assign cell_ready = beat[BEAT_IDX_W-1] ? cell1_have : cell0_have;
-  assign beat_load = beats_open & desc_have & cell_ready & out_free & ~err_pending;
+  assign beat_load = beat_ready[GROUPS] & out_free;
   assign beat_end = {beat, 3'b000} + BEAT_BYTES;
   assign beat_is_last = beat_end >= frame_len;
   assign beat_raw = frame_data[beat*BEAT_W+:BEAT_W];
@@ -274,21 +284,23 @@ module cvy_egr_can_tx (
       {frame_prio[CAN_PRIO_W-1-:STD_ID_W], frame_prio[0+:EXT_LOW_W]} :
       {{(CAN_ID_W - STD_ID_W) {1'b0}}, frame_prio[CAN_PRIO_W-1-:STD_ID_W]};
 
+  // beat counter and readiness
+  assign beats_open_next = pop | (beats_open & ~(beat_load & beat_is_last));
+  assign beat_next = pop ? {BEAT_IDX_W{1'b0}} : beat_load ? beat + 1'b1 : beat;
+  assign cell_ready_next = beat_next[BEAT_IDX_W-1] ? cell1_have_next : cell0_have_next;
+  assign ready_next = beats_open_next & desc_have_next & cell_ready_next &
+      ~(err_pending & ~out_free);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_open <= 1'b0;
       beats_open <= 1'b0;
       beat <= {BEAT_IDX_W{1'b0}};
+      beat_ready <= {(GROUPS + 1) {1'b0}};
     end else begin
-      if (pop) begin
-        beats_open <= 1'b1;
-        beat <= {BEAT_IDX_W{1'b0}};
-      end else if (beat_load) begin
-        beat <= beat + 1'b1;
-        if (beat_is_last) begin
-          beats_open <= 1'b0;
-        end
-      end
+      beats_open <= beats_open_next;
+      beat <= beat_next;
+      beat_ready <= {(GROUPS + 1) {ready_next}};
 
       if (pop) begin
         frame_open <= 1'b1;
@@ -326,25 +338,30 @@ module cvy_egr_can_tx (
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      can_tx_data <= {BEAT_W{1'b0}};
-      can_tx_id   <= {CAN_ID_W{1'b0}};
-      can_tx_ide  <= 1'b0;
-      can_tx_fdf  <= 1'b0;
-      can_tx_brs  <= 1'b0;
-      can_tx_esi  <= 1'b0;
-      can_tx_dlc  <= {DLC_W{1'b0}};
-    end else if (beat_load) begin
-      can_tx_data <= beat_data;
-      can_tx_id   <= frame_id;
-      can_tx_ide  <= frame_ide;
-      can_tx_fdf  <= frame_fdf;
-      can_tx_brs  <= frame_brs;
-      can_tx_esi  <= frame_esi;
-      can_tx_dlc  <= frame_dlc;
+  assign out_next = {frame_dlc, frame_esi, frame_brs, frame_fdf, frame_ide, frame_id, beat_data};
+
+  generate
+    for (g = 0; g < GROUPS; g = g + 1) begin : g_out
+      localparam LOW = g * GROUP_W;
+      localparam WIDTH = (OUT_W - LOW < GROUP_W) ? OUT_W - LOW : GROUP_W;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          out_beat[LOW+:WIDTH] <= {WIDTH{1'b0}};
+        end else if (beat_ready[g] & out_free) begin
+          out_beat[LOW+:WIDTH] <= out_next[LOW+:WIDTH];
+        end
+      end
     end
-  end
+  endgenerate
+
+  assign can_tx_data = out_beat[0+:BEAT_W];
+  assign can_tx_id   = out_beat[BEAT_W+:CAN_ID_W];
+  assign can_tx_ide  = out_beat[BEAT_W+CAN_ID_W];
+  assign can_tx_fdf  = out_beat[BEAT_W+CAN_ID_W+1];
+  assign can_tx_brs  = out_beat[BEAT_W+CAN_ID_W+2];
+  assign can_tx_esi  = out_beat[BEAT_W+CAN_ID_W+3];
+  assign can_tx_dlc  = out_beat[BEAT_W+CAN_ID_W+4+:DLC_W];
 
   // decrement after the last beat
   assign frame_sent = out_accept & can_tx_last & ~can_tx_error;

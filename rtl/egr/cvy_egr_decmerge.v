@@ -300,7 +300,8 @@ module cvy_egr_decmerge (
 
   // Pick: round robin over groups with pending rows. The mask follows the
   // pick a cycle late to keep it off the arbiter's path, so a group is often
-  // picked twice in a row, which the find stage allows for.
+  // picked twice in a row, which the find stage allows for. The picked group
+  // loads in every cycle and is read only under view_valid_s1.
   assign group_above_next = view_valid_s1 ? above_first(view_hot_s1) : group_above;
   assign pick_upper = group_above_pending_q & ~above_first(group_above_pending_q);
   assign pick_lowest = group_pending_q & ~above_first(group_pending_q);
@@ -319,9 +320,7 @@ module cvy_egr_decmerge (
       view_valid_s1 <= pick;
       group_above <= group_above_next;
       group_above_pending_q <= table_init ? {GROUPS{1'b0}} : (group_pending & group_above_next);
-      if (pick) begin
-        view_hot_s1 <= pick_hot;
-      end
+      view_hot_s1 <= pick_hot;
     end
   end
 
@@ -339,7 +338,9 @@ module cvy_egr_decmerge (
   end
 
   // Rows already taken but not yet cleared in the view are skipped: the one
-  // in the read stage now, and the one that the find stage takes now.
+  // in the read stage now, and the one that the find stage takes now. The
+  // second is flagged from the next value of read_valid_s3, which keeps that
+  // flag's load off the find.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       find_valid_s2 <= 1'b0;
@@ -357,13 +358,12 @@ module cvy_egr_decmerge (
       find_upper_s2 <= view_upper;
       find_skip_s2 <= (read_valid_s3 && |(read_group_hot_s3 & view_hot_s1)) ? read_hot_s3 :
           {SLOTS{1'b0}};
-      find_after_read_s2 <= find_valid_s2 && |(find_group_hot_s2 & view_hot_s1);
+      find_after_read_s2 <= find_valid_s2 && (|find_free) && |(find_group_hot_s2 & view_hot_s1);
     end
   end
 
   // find: the next pending row after the group's last one
-  assign find_free = find_slots_s2 & ~find_skip_s2 &
-      ~({SLOTS{find_after_read_s2 & read_valid_s3}} & read_hot_s3);
+  assign find_free = find_slots_s2 & ~find_skip_s2 & ~({SLOTS{find_after_read_s2}} & read_hot_s3);
   assign find_free_upper = find_free & find_upper_s2;
   assign find_above = find_free_upper & ~above_first(find_free_upper);
   assign find_hot = (|find_free_upper) ? find_above : (find_free & ~above_first(find_free));
