@@ -35,6 +35,7 @@ module cvy_egr_eth_fifo (
   reg read_s1;
 
   wire [WIDTH-1:0] ram_rd_data;
+  wire ram_has_data;
   wire read_s0;
 
   // storage
@@ -50,6 +51,8 @@ module cvy_egr_eth_fifo (
       .wr_addr(wr_ptr[PTR_W-1:0]),
       .wr_data(push_data)
   );
+
+  assign ram_has_data = (wr_ptr != rd_ptr);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -84,7 +87,6 @@ module cvy_egr_eth_fifo (
       reg held;
       reg [WIDTH-1:0] slot0_data;
       reg [WIDTH-1:0] slot1_data;
-      wire ram_has_data;
       wire staged;
       wire move;
       wire [1:0] slot_valid_next;
@@ -96,7 +98,6 @@ module cvy_egr_eth_fifo (
       (* keep *) reg [GROUPS-1:0] slot0_free;
       (* keep *) reg [GROUPS-1:0] slot1_free;
 
-      assign ram_has_data = (wr_ptr != rd_ptr);
       assign staged = read_s1 || held;
       assign move = staged && !(slot_valid[0] && slot_valid[1]);
       assign read_s0 = ram_has_data && (!staged || move);
@@ -148,61 +149,40 @@ module cvy_egr_eth_fifo (
 
       assign head_valid = slot_valid[0] || slot_valid[1];
     end else begin : g_shift
-      localparam SEL_W = 8;
-      localparam SELS = (WIDTH + SEL_W - 1) / SEL_W;
+      reg [1:0] out_count;
+      reg [WIDTH-1:0] out_data0;
+      wire [1:0] out_after_pop;
+      wire [1:0] out_settled;
+      wire head_room;
 
-      reg out_valid;
-      reg held;
-      reg ram_ready;
-      reg [WIDTH-1:0] out_data;
-      wire staged;
-      wire out_valid_next;
-      wire [PTR_W:0] rd_ptr_inc;
-
-      // The head is the output register or, while that is empty, the read
-      // register of the RAM. Reads and the head select are decided from
-      // registers alone, so a pop that comes late from the consumer reaches
-      // only the valid flags. Each select copy drives eight bits, because the
-      // consumers decode and add the head in the same cycle.
-      (* keep *) reg [SELS-1:0] read_sel;
-
-      // A read waits one cycle after the write, because an entry is part of
-      // the head as soon as it reaches the read register. An entry thus
-      // reaches the head three cycles after its push.
-      assign staged = read_s1 || held;
-      assign read_s0 = ram_ready && !(staged && out_valid);
-      assign out_valid_next = (out_valid || staged) && !pop;
-      assign rd_ptr_inc = rd_ptr + 1'b1;
+      // Two-entry head, so that a pop every cycle is sustained. The second
+      // entry stays in the read register of the RAM, which holds it until
+      // the next read, and that read is issued only once the second entry
+      // moves up. A read in flight arrives only while the head holds at most
+      // one entry, so the head never has more than two and a pop always
+      // makes room. The pop comes late from the consumer and is kept to the
+      // last gate of the read.
+      assign out_after_pop = out_count - {1'b0, pop};
+      assign out_settled = out_after_pop + {1'b0, read_s1};
+      assign head_room = (out_count == 2'd0) || ((out_count == 2'd1) && !read_s1);
+      assign read_s0 = ram_has_data && (pop || head_room);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          out_valid <= 1'b0;
-          held <= 1'b0;
-          ram_ready <= 1'b0;
-          read_sel <= {SELS{1'b1}};
+          out_count <= 2'd0;
         end else begin
-          out_valid <= out_valid_next;
-          held <= staged && out_valid;
-          ram_ready <= (wr_ptr != (read_s0 ? rd_ptr_inc : rd_ptr));
-          read_sel <= {SELS{!out_valid_next}};
+          out_count <= out_settled;
         end
       end
 
-      // head select
-      genvar group;
-      for (group = 0; group < SELS; group = group + 1) begin : g_group
-        localparam LSB = group * SEL_W;
-        localparam BITS = (WIDTH - LSB < SEL_W) ? (WIDTH - LSB) : SEL_W;
-
-        assign head_data[LSB+:BITS] = read_sel[group] ? ram_rd_data[LSB+:BITS] : out_data[LSB+:BITS];
-      end
-
-      // the output register loads the head every cycle
       always @(posedge clk) begin
-        out_data <= head_data;
+        if (pop || (read_s1 && (out_count == 2'd0))) begin
+          out_data0 <= ram_rd_data;
+        end
       end
 
-      assign head_valid = out_valid || staged;
+      assign head_valid = (out_count != 2'd0);
+      assign head_data = out_data0;
     end
   endgenerate
 

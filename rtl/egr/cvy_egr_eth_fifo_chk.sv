@@ -40,7 +40,7 @@ module cvy_egr_eth_fifo_chk #(
       head_data
   ));
 
-  // the select copies follow their flags, and no read lands on an entry still held
+  // slot head: the copies follow their flags, and no read lands on an entry still staged
   if (SLOT_HEAD) begin : g_slot_chk
     localparam GROUPS = (WIDTH + 15) / 16;
 
@@ -65,15 +65,6 @@ module cvy_egr_eth_fifo_chk #(
     a_head_in_order :
     assert property (@(posedge clk) disable iff (!rst_n)
         g_slots.slot_valid != 2'b00 |-> g_slots.slot_valid[g_slots.rd_sel]);
-  end else begin : g_shift_chk
-    a_sel_copies :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        g_shift.out_valid ? (g_shift.read_sel == '0) : (&g_shift.read_sel));
-
-    // the second entry waits in the read register
-    a_held_stable :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        g_shift.staged && g_shift.out_valid |=> $stable(u_ram.rd_data));
   end
 
 endmodule
