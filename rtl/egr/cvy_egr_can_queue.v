@@ -63,7 +63,6 @@ module cvy_egr_can_queue (
   (* keep *) reg [TOP*COPIES-1:0] take_below;
 
   (* keep *) reg [GROUPS*CAN_PRIO_W-1:0] key_s1;
-  (* keep *) reg [GROUPS-1:0] new_le_s2;
   (* keep *) reg [GROUPS-1:0] pop_copy;
   (* keep *) reg [GROUPS-1:0] head_copy;
   (* keep *) reg [GROUPS-1:0] last_copy;
@@ -71,12 +70,16 @@ module cvy_egr_can_queue (
   (* keep *) reg [GROUPS-1:0] s2_copy;
 
   wire [CAN_PRIO_W-1:0] in_key;
+  wire [GROUPS-1:0] new_le_s2;
   wire [CANQ_DEPTH*SLOT_BITS-1:0] slot;
   wire [CANQ_DEPTH*SLOT_BITS-1:0] slot_next;
   wire [CANQ_DEPTH+1:0] run_next;
   wire [GROUPS-1:0] pop_next;
   wire [GROUPS-1:0] full_next;
   wire [GROUPS-1:0] hold_next;
+
+  genvar g;
+  genvar b;
 
   // input stages
   always @(posedge clk or negedge rst_n) begin
@@ -90,9 +93,7 @@ module cvy_egr_can_queue (
   end
 
   // An empty s1 compares as the largest value, so every valid entry counts
-  // as at or below it and nothing moves but for a pop. The compare of s2
-  // against it takes the valid flag last, because the flag comes from a
-  // port.
+  // as at or below it and nothing moves but for a pop.
   assign in_key = in_prio | {CAN_PRIO_W{~in_valid}};
 
   always @(posedge clk) begin
@@ -101,16 +102,22 @@ module cvy_egr_can_queue (
     in_prio_s2   <= in_prio_s1;
     in_handle_s2 <= in_handle_s1;
     key_s1       <= {GROUPS{in_key}};
-    new_le_s2    <= {GROUPS{~in_valid | (in_prio_s1 <= in_prio)}};
   end
+
+  // The s2 entry is compared with s1 from registers, as every slot is. A
+  // compare on the ports' side of s1 would sit behind the hold buffers of
+  // the inputs in layout.
+  generate
+    for (g = 0; g < GROUPS; g = g + 1) begin : g_new_le
+      assign new_le_s2[g] = in_prio_s2 <= key_s1[g*CAN_PRIO_W+:CAN_PRIO_W];
+    end
+  endgenerate
 
   // insert or drop
   assign drop_valid  = in_valid_s2 & q_valid[TOP] & ~pop;
   assign drop_handle = in_handle_s2;
 
   // slots: priority, handle, valid, compare against s1
-  genvar g;
-  genvar b;
   generate
     for (g = 0; g < CANQ_DEPTH; g = g + 1) begin : g_slot
       assign slot[g*SLOT_BITS+:SLOT_BITS] = {
