@@ -9,7 +9,7 @@ CONNECTION = re.compile(r"\.(\\?\S+?)\s*\(([^()]*)\)")
 
 
 def module_text(netlist, name):
-    match = re.search(rf"^module {name}\s*\(.*?^endmodule\n", netlist, re.S | re.M)
+    match = re.search(rf"^module {name}\(.*?^endmodule\n", netlist, re.S | re.M)
     if not match:
         sys.exit(f"module {name} not in the netlist")
     return match.group(0)
@@ -46,14 +46,6 @@ def main():
     netlist = Path(args.netlist).read_text()
     module, instance = f"cvy_{args.unit}", f"u_{args.unit}"
     text = module_text(netlist, module)
-
-    # A unit synthesized or laid out as its own top keeps the ports of its RTL.
-    if not re.search(r"^module cvy_top\s*\(", netlist, re.M):
-        Path(args.output).write_text("\n".join(module_text(netlist, name) for name in
-                                               re.findall(r"^module (\w+)\s*\(", netlist, re.M)))
-        print(f"{module}: unit netlist, ports as in the RTL")
-        return
-
     top = module_text(netlist, "cvy_top")
     port_direction = directions(netlist)
     nets = instance_bits(top)
