@@ -146,13 +146,15 @@ report.
 Latest figures
 --------------
 
-Taken with ``make synth JOBS=3`` (344 s, 7.6 GB) on the final RTL. The
-design meets 600 MHz at the slow corner with 17.7 ps to spare, in the
-egress, from ``can_tx_ready`` into a CAN transmitter's byte mask. Figures
-move between runs, because synthesis trades spare time for area until a
-path only just meets by its own estimate, and because nets of high fan-out
-are timed before any repair. The table after the per-unit figures shows
-how far they moved between runs on different RTL.
+Taken with ``make synth JOBS=3`` (475 s, 7.7 GB, on a shared machine) on
+the final RTL. The design meets 600 MHz at the slow corner with 53.3 ps to
+spare, in the order and state unit, from a predictor's wait flag into its
+stale flag. Figures move between runs, because synthesis trades spare time
+for area until a path only just meets by its own estimate, and because
+nets of high fan-out are timed before any repair. Between runs whose RTL
+differed in the egress alone, the order and state unit's worst slack
+ranged from -136.3 ps to +155.0 ps and the register unit's from -111.6 ps
+to +146.2 ps, on paths whose RTL was the same in every run.
 
 .. list-table:: Design
    :header-rows: 1
@@ -160,17 +162,17 @@ how far they moved between runs on different RTL.
    * - figure
      - value
    * - cells
-     - 1,611,512
+     - 1,616,149
    * - registers
-     - 392,074
+     - 393,570
    * - cell and macro area
-     - 533,516 um\ :sup:`2`
+     - 534,550 um\ :sup:`2`
    * - macros
      - 760: 452 ``fakeregfile_128x64``, 89 ``fakeregfile_32x46``,
        180 ``fakeregfile_64x64``, 22 ``fakeram7_2048x39``,
        16 ``fakeram7_256x256``, 1 ``fakeram7_128x64``
    * - worst setup slack
-     - 17.7 ps
+     - 53.3 ps
    * - total negative slack
      - 0.0 ps
 
@@ -184,133 +186,85 @@ how far they moved between runs on different RTL.
      - failing
      - worst slack (ps)
    * - ``u_ing``
-     - 95,403
+     - 95,660
      - 24,986
      - 28,512
      - 0
-     - 130.7
+     - 81.4
    * - ``u_buf``
-     - 11,372
+     - 11,381
      - 2,460
      - 15,458
      - 0
-     - 191.6
+     - 121.7
    * - ``u_lkp``
-     - 70,877
+     - 70,457
      - 17,945
      - 18,857
      - 0
-     - 207.2
+     - 154.6
    * - ``u_sta``
-     - 390,052
+     - 389,718
      - 98,733
      - 112,129
      - 0
-     - 155.0
+     - 53.3
    * - ``u_mac``
-     - 136,704
+     - 136,599
      - 22,845
      - 24,464
      - 0
-     - 190.1
+     - 197.8
    * - ``u_rel``
-     - 205,111
+     - 204,926
      - 44,205
      - 64,728
      - 0
-     - 176.1
+     - 151.7
    * - ``u_egr``
-     - 647,344
-     - 167,392
-     - 168,650
+     - 652,727
+     - 168,888
+     - 170,146
      - 0
-     - 17.7
+     - 119.9
    * - ``u_csr``
-     - 54,260
+     - 54,262
      - 13,487
      - 13,882
      - 0
-     - 138.9
+     - 146.2
    * - output and input ports
      -
      -
      - 2,019
      - 0
-     - 428.8
+     - 476.2
 
 The cell counts of the units do not add up to the total, because the buffer
 read mux and the port buffers of the top are counted only there.
 
 Most paths that failed in a run went through few levels of logic behind a
 register or a late input that fans out to many loads on one unbuffered net.
-The RTL avoids that pattern where a run found it: a select decided a cycle
-ahead and kept in register copies of 16 loads or fewer (``(* keep *)``, or
-synthesis joins the copies), a decode registered from the next value of the
-register it decodes, and a late flag taken by the last gate of a path.
-Examples are the output queue and the slot head of the Ethernet egress, the
-CAN transmit queue's entry selects, the MAC unit's one-hot calendar rings,
-and the order and state unit's head and retire masks.
-
-Each run below took the whole design on the RTL named, with three threads.
-
-.. list-table:: Full-design runs (worst slack per unit, ps)
-   :header-rows: 1
-
-   * - RTL
-     - ing
-     - sta
-     - mac
-     - egr
-     - csr
-     - others
-   * - before the changes below
-     - 155.9
-     - -31.6
-     - 8.6
-     - -102.4
-     - 13.4
-     - 47.6 or more
-   * - egress output and pacing, CAN queue selects, MAC rings, predictor
-       stage 2 choice
-     - 163.0
-     - -104.6
-     - 168.1
-     - -95.8
-     - 106.1
-     - 55.6 or more
-   * - final: with the CAN compare, the late FIFOs' slot head, the mark's
-       registered masks and the split route read
-     - 130.7
-     - 155.0
-     - 190.1
-     - 17.7
-     - 138.9
-     - 176.1 or more
-   * - final with a changed decision merge search and chunk header load,
-       not kept
-     - 187.4
-     - -65.4
-     - 238.2
-     - -137.7
-     - 49.4
-     - 65.4 or more
-
-The second run's order and state paths ran from the reorder head through a
-per-entry decode of the head index, on nets of 74, 40 and 43 loads, into
-the mark's pick and eligible vectors, and its egress path from the decision
-merge's read flag through a ripple-built lowest-bit search. The last row
-shows that changes to the egress alone moved the order and state unit's
-worst slack by 220 ps, on paths whose RTL was the same in both runs (the
-failed route's broadcast to the 64 route compares of the mark). Those
-egress changes were therefore not kept.
+The RTL avoids that pattern where a run found it: a select or load enable
+decided a cycle ahead and kept in register copies of 16 loads or fewer
+(``(* keep *)``, or synthesis joins the copies), a decode registered from
+the next value of the register it decodes, a late flag (a ready, pop, take
+or stop) taken by the last gate of a path, and a data register that loads
+in every cycle where its value is read only under a valid flag. Examples
+are the Ethernet egress's chunk stage (header and beat data read through
+registered one-hot selects), prep stage, aligner, output queue and slot
+heads, the CAN transmitter's output register and the CAN transmit queue's
+entry selects, the MAC unit's one-hot calendar rings, and the order and
+state unit's head and retire masks.
 
 Unit runs
 ---------
 
 Each unit was last synthesized alone with ``make synth UNIT=<unit>`` on two
-threads (the order and state unit within ``make pnr UNIT=sta``). A unit run
-times the unit's ports against the same 30 % budget as the full design, so
-its figures differ from the unit's row above.
+threads (the order and state unit and the egress also within
+``make pnr``, with the same result). A unit run times the unit's ports
+against the same 30 % budget as the full design, so its figures differ
+from the unit's row above.
 
 .. list-table::
    :header-rows: 1
@@ -356,22 +310,10 @@ its figures differ from the unit's row above.
      - 5.1
      - time port into the take decision
    * - ``cvy_egr``
-     - 646,138
-     - 167,401
-     - -100.4
-     - chunk state into the tunnel header register (267 endpoints), and
-       -20.9 ps into the descriptor FIFO read pointer
-
-The egress misses in its own run, while it meets in the full design. Its
-failing paths start at the chunk stage's state register, whose decode
-enables the 384-bit tunnel header register on one net. A change that loads
-that register in groups under kept copies of the idle decode met in the
-Ethernet channels, but the unit run then missed by 21.6 ps from
-``can_tx_ready`` into a CAN transmitter's byte mask, and the full-design
-run missed in two units (last row above). With the transmitter's beat also
-registered unmasked beside its mask, the unit run missed by 143.2 ps in the
-chunk stage. None of these changes was kept. Without a
-unit run that meets, the egress was not laid out on this RTL (see Layout).
+     - 651,597
+     - 168,897
+     - 37.3
+     - CAN queue's s2 priority compare into the entry selects
 
 Layout
 ------
@@ -552,14 +494,14 @@ the RTL with ``make equiv UNIT=<unit> EQ_NETLIST=<routed netlist>``.
      - 13.0 / 627.9
      - 9.8 / 9.5
      - proved
-   * - ``cvy_egr``, RTL before the egress changes of the final RTL
-     - 801,651
+   * - ``cvy_egr``
+     - 803,204
      - 20
      - 46 %
      - every net, 0
-     - -53.3 / 632.0
-     - 47.3 / 6.4
-     - proved (that RTL)
+     - 28.8 / 652.5
+     - 39.8 / 9.7
+     - proved
 
 The buffer and lookup units were laid out with a minimum port delay of 0 on
 every port, which covers the split, and every other unit with the port
@@ -569,9 +511,9 @@ in the order and state unit), and setup pays for them, so a path from such
 an input must carry little logic before its first register. In the order
 and state unit the MAC result tag therefore reaches the failed route's
 register only through an eight-way select, and the group of eight is
-selected in the next cycle. The MAC unit and the order and state unit were
-laid out on the final RTL, and the register unit, the ingress and the
-release unit on RTL that the final RTL leaves unchanged. The buffer and
+selected in the next cycle. The MAC unit, the order and state unit and
+the egress were laid out on the final RTL, and the register unit, the
+ingress and the release unit on RTL that the final RTL leaves unchanged. The buffer and
 lookup units were laid out on earlier RTL that has not changed in function
 since. The first layout of the ingress on this RTL missed setup at the slow
 corner by 2.5 ps, from ``eth_rx_tvalid`` through about 20 hold pads into
@@ -601,15 +543,13 @@ configuration now repairs hold to a margin of 10 ps
 (``HOLD_SLACK_MARGIN``), and the release unit passes with it (see the
 table). The buffer, lookup and MAC units were laid out with a margin of 0.
 
-The egress was laid out on its RTL before the egress changes of the final
-RTL (the Ethernet output queue and pacing, the slot head of the beat and
-late-write FIFOs, and the CAN queue's selects), and that routed netlist is
-proved equal to that RTL. It is routed clean but misses setup at the slow
-corner by 53.3 ps, on paths from the template configuration inputs
-(``cfg_tpl_ip_dst``) through the adder of the template checksum into
-``u_prep.base_b_s1``. The configuration inputs carry the split minimum of
-150 ps, and the clock tree of the unit is 430 ps to 520 ps deep at the slow
-corner, so hold repair puts buffers behind those inputs that setup then
-pays for. The egress of the final RTL was not laid out, because its own
-synthesis run misses (see Unit runs). The layouts of the MAC unit and the
-order and state unit took 120 s and 619 s on three cores.
+Hold repair puts up to 500 ps of buffers behind an input from another
+unit at the slow corner, and setup pays for them, so the egress keeps the
+logic between its longest such paths and their first register short. The
+template configuration inputs are registered before the checksum adders,
+and the CAN queue compares its s2 entry with s1 from registers, not with
+the arriving priority. The worst setup path at the
+slow corner runs from ``can_tx_ready``, a pin of the block with a minimum
+delay of 0, into a CAN transmitter's valid flag. The layouts of the MAC
+unit, the order and state unit and the egress took 120 s, 619 s and
+1,361 s on three cores.

@@ -1004,21 +1004,21 @@ synthesis summary, macros included.
      - 849 s
      - 5.7 GB
    * - egr
-     - 647,344
+     - 652,727
      - ``test_reset_x``
      - passed
-     - 963 s
-     - 9.8 GB
+     - 1,244 s
+     - 10.2 GB
    * - egr
-     - 647,344
+     - 652,727
      - ``test_ethertype_not_tunnel``
      - passed
-     - 1,519 s
+     - 2,186 s
      - 10.0 GB
 
-The rows of the MAC unit come from a full-design netlist that holds its
-final RTL, and those of the order and state unit and the egress from the
-full-design netlist of the final RTL (worst slack 17.7 ps). The register
+The rows of the egress come from the full-design netlist of the final RTL
+(worst slack 53.3 ps), and those of the MAC unit and the order and state
+unit from earlier full-design netlists that hold their final RTL. The register
 unit's rows are of its RTL before the counter bank change, and the buffer,
 lookup, ingress and release rows are of earlier RTL. A first ``rel`` run
 of ``test_ethertype_not_tunnel`` under a shortened limit
