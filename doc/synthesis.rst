@@ -4,11 +4,13 @@ Synthesis
 The full design is synthesized for the ASAP7 slow corner and timed against
 the 600 MHz core clock by ``make synth``. The run reads ``rtl/cvy_top.f``
 with ``CVY_MACROS`` defined, so every array of more than 4,096 bits becomes
-``fakeram7`` or ``fakeregfile`` macros as described in RAM mapping. The seven
+``fakeram7`` or ``fakeregfile`` macros as described in RAM mapping. The eight
 units stay modules of their own (``u_ing``, ``u_buf``, ``u_lkp``, ``u_sta``,
-``u_rel``, ``u_egr`` and ``u_csr``), so logic is not moved across unit
-borders and the timing report can be read per unit. Everything below the
-unit level is flattened.
+``u_mac``, ``u_rel``, ``u_egr`` and ``u_csr``), so the timing report can be
+read per unit. Synthesis still removes, splits and adds unit ports where
+constants or unused outputs cross a border, as the verification document
+describes under Gate-level simulation. Everything below the unit level is
+flattened.
 
 The target is no negative setup slack at the slow corner. A path that misses
 the clock is fixed in the RTL, by another pipeline stage or by moving logic
@@ -147,9 +149,9 @@ Latest figures
 --------------
 
 Taken with ``make synth JOBS=3`` (475 s, 7.7 GB, on a shared machine) on
-the final RTL. The design meets 600 MHz at the slow corner with 53.3 ps to
-spare, in the order and state unit, from a predictor's wait flag into its
-stale flag. Figures move between runs, because synthesis trades spare time
+the final RTL. The design meets 600 MHz at the slow corner. Its worst path
+is in the order and state unit, from a predictor's wait flag into its stale
+flag. Figures move between runs, because synthesis trades spare time
 for area until a path only just meets by its own estimate, and because
 nets of high fan-out are timed before any repair. Between runs whose RTL
 differed in the egress alone, the order and state unit's worst slack
@@ -515,19 +517,14 @@ selected in the next cycle. The MAC unit, the order and state unit and
 the egress were laid out on the final RTL, and the register unit, the
 ingress and the release unit on RTL that the final RTL leaves unchanged. The buffer and
 lookup units were laid out on earlier RTL that has not changed in function
-since. The first layout of the ingress on this RTL missed setup at the slow
-corner by 2.5 ps, from ``eth_rx_tvalid`` through about 20 hold pads into
-the enables of the receive beat registers. Those registers now load in every
-cycle the port is ready, so the pin reaches only the valid flag.
+since. In the ingress ``eth_rx_tvalid`` reaches its register through about
+20 hold pads, so the receive beat registers load in every cycle the port is
+ready and the pin drives only the valid flag.
 
-The first layout of the register unit with the synchronizer missed setup at
-the slow corner by 18.3 ps. Its one last stage drove the unit's own reset
-tree as well as ``rst_sync_n``, which reached the output 17.5 ps late
-behind a clock tree of 353 ps, and hold pads from the APB inputs lay on a
-path from ``apb_paddr`` into the forwarding flags of the counter bank. With
-a copy of the last stage for the output alone, and a clock tree 48 ps
-shorter at that register, the output passes, and it is still the unit's
-worst path at the slow corner (23.9 ps to spare in the latest layout).
+The register unit's synchronizer has a copy of its last stage that drives
+``rst_sync_n`` alone, because the stage that also drives the unit's own
+reset tree sits behind a long clock tree and reached the output late. That
+output is still the unit's worst path at the slow corner.
 
 The synchronizer's last stages clear the other registers of the register
 unit, and a check with free registers finds no partner for such a register.
@@ -537,11 +534,9 @@ of both designs, compares their pins and checks the cut cell on its own
 the register unit are proved that way. Every other unit takes its clear
 from an input and needs no cut.
 
-The release unit first missed hold at the fast corner by 0.1 ps, because
-hold repair worked to a margin of 0 and routing then moved the path. The
-configuration now repairs hold to a margin of 10 ps
-(``HOLD_SLACK_MARGIN``), and the release unit passes with it (see the
-table). The buffer, lookup and MAC units were laid out with a margin of 0.
+Hold is repaired to a margin of 10 ps (``HOLD_SLACK_MARGIN``), because
+routing can move a path that was repaired to a margin of 0 below zero at the
+fast corner. The buffer, lookup and MAC units were laid out with a margin of 0.
 
 Hold repair puts up to 500 ps of buffers behind an input from another
 unit at the slow corner, and setup pays for them, so the egress keeps the

@@ -118,8 +118,8 @@ every traffic phase the test waits until ``FREE_CELLS`` is 4,096 and the
 transmit ports have been quiet for 1 us.
 
 Every port not held back in a phase is also checked for pacing. The
-previous frame's time is taken to begin one cycle before the cycle of its
-first beat and runs at the speeds in effect meanwhile, each ``PORT_SPEED``
+previous frame's time is taken to begin one cycle before the cycle its
+first beat is first offered and runs at the speeds in effect meanwhile, each ``PORT_SPEED``
 write applying from the third cycle after its first access cycle. The next
 frame must not start in a cycle that begins before that time has ended. A
 hold of the transmit ports that ends with nothing offered does not count as

@@ -530,12 +530,8 @@ measured after each change to the top build.
      - 73 s (25 s of CPU)
      - 121 s (48 s of CPU)
 
-With the shipped settings, the 20 top-level tests took from 34 s
-(``test_regs``, ``test_route_move``) to 423 s (``test_first_access``), and
-2,246 s together. ``make top-verilator`` with ``JOBS=4``, build included,
-took 17 min 49 s. In a profile of ``test_routing`` the model now takes about
-half of the time and the Python testbench the other half. The egress unit
-testbench took 12 min 28 s at ``-O1``, build included.
+The run times of the shipped settings are given with the coverage figures
+in the README's measured results.
 
 The top-level tests run on Verilator in ``make coverage`` and
 ``make top-verilator`` only, never in ``make test``, because they do not
@@ -544,49 +540,9 @@ fit its aim of ten minutes.
 Figures
 ~~~~~~~
 
-Measured on seed 1 with ``make coverage``, every unit testbench and every
-top-level test, two exclusions applied:
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - line
-     - branch
-   * - buf
-     - 100.0 % (50/50)
-     - 100.0 % (122/122)
-   * - csr
-     - 100.0 % (250/250)
-     - 99.2 % (252/254)
-   * - egr
-     - 100.0 % (180/180)
-     - 99.2 % (365/368)
-   * - ing
-     - 100.0 % (124/124)
-     - 98.8 % (332/336)
-   * - lib
-     - 100.0 % (12/12)
-     - 100.0 % (42/42)
-   * - lkp
-     - 100.0 % (61/61)
-     - 100.0 % (80/80)
-   * - mac
-     - 100.0 % (82/82)
-     - 100.0 % (110/110)
-   * - rel
-     - 98.4 % (61/62)
-     - 100.0 % (116/116)
-   * - sta
-     - 99.3 % (142/143)
-     - 100.0 % (238/238)
-   * - total
-     - 99.8 % (962/964)
-     - 99.5 % (1,657/1,666)
-
-The runs passed except ``test_release_load``, a known failure that fails on
-Verilator as on the simulator (161 passed, 1 failed). The whole target took
-22 min 37 s with ``JOBS=4``, of which the top build took 540 s.
+The totals of the latest ``make coverage`` run, its exclusions and the
+points left uncovered are given in the README's measured results. The
+run reports the figures of every unit as well.
 
 Formal
 ------
@@ -607,7 +563,8 @@ watched entry properties are held by the harness only.
 ``build/formal/<task>/`` with its log in ``build/formal/<task>.log``, and
 closes with one line per task. The target fails unless every task ends in
 a pass. A failed assertion, an induction that does not close, a time-out
-(1,440 s in a commit task and 540 s in a release task, with a
+(300 s in a route state or counter task, 1,440 s in a commit task and
+900 s in a release task, with a
 ``FORMAL_TIMEOUT`` of 1,500 s around each) and a missing
 status each count as a failure. A failing task names the assertion in its
 log, and leaves the counterexample in ``engine_0/trace.vcd`` of its folder
@@ -652,15 +609,27 @@ where the engine can write one.
      - bounded, 23 cycles from reset
      - bounded proof
    * - ``rel_release.safety``
+     - ``cvy_rel_group``
+     - due order within a group, order within a release FIFO, stored
+       before release, every calendar entry free or in one FIFO
+     - bounded, 13 cycles from reset
+     - bounded proof
+   * - ``rel_release.unit``
      - ``cvy_rel``
      - once per destination, not before due, order within a source and class
-     - bounded, 16 cycles from reset
+     - bounded, 12 cycles from reset
      - bounded proof
    * - ``rel_release.lost``
      - ``cvy_rel``
      - an entry due is released
-     - bounded, 17 cycles from reset
+     - bounded, 15 cycles from reset
      - bounded proof
+   * - ``rel_release.reach``
+     - ``cvy_rel_group``
+     - a late entry behind an earlier move, a chain and a due-order case
+       are reached
+     - cover, 13 cycles from reset
+     - every cover reached
 
 A bounded proof of N cycles shows that no trace of N cycles from reset,
 reset cycle included, violates a property. The induction shows it for
@@ -870,9 +839,10 @@ they name are gone from the netlist. Two runs make up the target:
 - ``test_routing.test_ethertype_not_tunnel``, the top-level test as it is,
   with its expected values from the model.
 
-The full-design netlist of 1.56 million cells does not fit this machine's
-memory in the simulator: both runs were stopped by the system after 135 s
-and 983 s, at 10 GB and over 12 GB, before simulated time began. The
+A full-design netlist (1.56 million cells when this was tried) does not
+fit this machine's memory in the simulator: both runs were stopped by the
+system after 135 s and 983 s, at 10 GB and over 12 GB, before simulated
+time began. The
 netlist is therefore run one unit at a time::
 
    make gls GLS_UNIT=csr            # optional: GLS_NETLIST=<file>
@@ -904,8 +874,8 @@ follows:
   found in such a run is traced back before it is taken as a netlist
   fault.
 
-The runs below took each unit's module from the netlist of ``make synth``
-of the committed design. Each row comes from ``make gls GLS_UNIT=<unit>``,
+The runs below took each unit's module from a full-design netlist of
+``make synth``, of the RTL named after the table. Each row comes from ``make gls GLS_UNIT=<unit>``,
 which runs the two tests of a unit side by side, and the time and memory
 are those of the run's ``time.txt``. Cells are those of the unit in the
 synthesis summary, macros included.
@@ -1016,8 +986,8 @@ synthesis summary, macros included.
      - 2,186 s
      - 10.0 GB
 
-The rows of the egress come from the full-design netlist of the final RTL
-(worst slack 53.3 ps), and those of the MAC unit and the order and state
+The rows of the egress come from the full-design netlist of the final RTL,
+and those of the MAC unit and the order and state
 unit from earlier full-design netlists that hold their final RTL. The register
 unit's rows are of its RTL before the counter bank change, and the buffer,
 lookup, ingress and release rows are of earlier RTL. A first ``rel`` run
