@@ -119,8 +119,8 @@ transmit ports have been quiet for 1 us.
 
 Every port not held back in a phase is also checked for pacing. The
 previous frame's time is taken to begin one cycle before the cycle its
-first beat is first offered and runs at the speeds in effect meanwhile, each ``PORT_SPEED``
-write applying from the third cycle after its first access cycle. The next
+first beat is first offered and runs at the speeds in effect meanwhile,
+each ``PORT_SPEED`` write applying from the third cycle after its first access cycle. The next
 frame must not start in a cycle that begins before that time has ended. A
 hold of the transmit ports that ends with nothing offered does not count as
 holding a port back.

@@ -564,8 +564,8 @@ watched entry properties are held by the harness only.
 closes with one line per task. The target fails unless every task ends in
 a pass. A failed assertion, an induction that does not close, a time-out
 (300 s in a route state or counter task, 1,440 s in a commit task and
-900 s in a release task, with a
-``FORMAL_TIMEOUT`` of 1,500 s around each) and a missing
+900 s in a release task, with a ``FORMAL_TIMEOUT`` of 1,500 s around
+each) and a missing
 status each count as a failure. A failing task names the assertion in its
 log, and leaves the counterexample in ``engine_0/trace.vcd`` of its folder
 where the engine can write one.
@@ -842,8 +842,7 @@ they name are gone from the netlist. Two runs make up the target:
 A full-design netlist (1.56 million cells when this was tried) does not
 fit this machine's memory in the simulator: both runs were stopped by the
 system after 135 s and 983 s, at 10 GB and over 12 GB, before simulated
-time began. The
-netlist is therefore run one unit at a time::
+time began. The netlist is therefore run one unit at a time::
 
    make gls GLS_UNIT=csr            # optional: GLS_NETLIST=<file>
 
@@ -875,8 +874,8 @@ follows:
   fault.
 
 The runs below took each unit's module from a full-design netlist of
-``make synth``, of the RTL named after the table. Each row comes from ``make gls GLS_UNIT=<unit>``,
-which runs the two tests of a unit side by side, and the time and memory
+``make synth``, of the RTL named after the table. Each row comes from
+``make gls GLS_UNIT=<unit>``, which runs the two tests of a unit side by side, and the time and memory
 are those of the run's ``time.txt``. Cells are those of the unit in the
 synthesis summary, macros included.
 
@@ -987,8 +986,7 @@ synthesis summary, macros included.
      - 10.0 GB
 
 The rows of the egress come from the full-design netlist of the final RTL,
-and those of the MAC unit and the order and state
-unit from earlier full-design netlists that hold their final RTL. The register
+and those of the MAC unit and the order and state unit from earlier full-design netlists that hold their final RTL. The register
 unit's rows are of its RTL before the counter bank change, and the buffer,
 lookup, ingress and release rows are of earlier RTL. A first ``rel`` run
 of ``test_ethertype_not_tunnel`` under a shortened limit
