@@ -5,7 +5,7 @@ SHELL := bash
 
 RTL_UNITS := ing buf lkp sta mac rel egr csr
 ALL_UNITS := $(RTL_UNITS)
-# units whose mutation rows run in ci: those with every row killed, proved or waived
+# units whose mutation rows run, every unit in ci
 MUTANT_UNITS ?= $(RTL_UNITS)
 
 # units that must have a testbench of their own, besides every folder of

@@ -184,17 +184,37 @@ faults, one a row:
 
 ``scripts/mutants.py draw --units "sta rel" --count N --seed S`` adds rows.
 It takes the lines of the unit lists that an operator applies to, skips
-declarations and reset branches, and draws with ``shuf`` from a byte
-stream made from the seed. The operators are: ``==`` and ``!=`` swapped,
-``&&`` and ``||`` swapped, ``&`` and ``|`` swapped, ``+ 1`` and ``- 1``
-swapped, ``<`` to ``<=``, ``>`` to ``>=``, the low bit of a sized constant
-flipped, and an ``if`` condition negated. Half the
-rows come from control lines: ``if`` and ``case`` lines and assignments to
-a signal named like a control (``_valid``, ``_ready``, ``_en``, ``_we``,
+declarations and the reset condition (``if (!rst_n)``), and draws with
+``shuf`` from a byte stream made from the seed. The operators are: ``==``
+and ``!=`` swapped, ``&&`` and ``||`` swapped, ``&`` and ``|`` swapped,
+``+ 1`` and ``- 1`` swapped, ``<`` to ``<=``, ``>`` to ``>=``, the low bit
+of a sized constant flipped, and an ``if`` condition negated. Half the rows
+come from control lines: ``if`` and ``case`` lines and assignments to a
+signal named like a control (``_valid``, ``_ready``, ``_en``, ``_we``,
 ``_sel``, ``_state``, ``_next``, ``_stall``, ``_last``, ``_hit``,
 ``_done``, ``_full``, ``_empty``, ``_pop``, ``_push``, ``_grant``,
 ``_req``, ``_ack``, ``_busy`` and a few more, with an optional stage
 suffix). The operator of each row is drawn the same way.
+
+The table holds 49 rows. The first draw gave M001 to M030 across the units.
+Reworks removed the lines of M013, M017, M018, M019 and M020 before their
+first run, so these rows never ran and are ``gone``. M040 was killed, and
+its line was removed later. The first runs looked a row up only at its
+recorded line and marked M001, M003, M004, M005, M007, M008 and M023
+``gone``, although their text had only moved. M002, M015, M016 and M028
+were then marked ``gone`` after reworks near their lines, M002 after it had
+survived, although their text was still in the design. M031 to M046 were
+drawn by the script to replace the sixteen rows then ``gone``. Once rows
+were looked up by their text, the eleven came back with their original
+faults, and each is now killed or proved. M047, M048 and M049 were added by
+hand for the release unit's new queue and were not drawn, and the faults of
+M047 (``<=`` made ``<``) and M049 (a term of a compare removed) are not on
+the operator list. Two faults were rewritten onto the line that now does
+the same job, with the same operator: M042 when the release unit's hold
+push came to test ``release_turn`` instead of ``release_now``, and M046
+when the MAC unit's lane state moved to one write enable per lane
+(``lane_cell0[i]`` instead of ``lane_cell0[req_lane]``). Every other row
+keeps its fault as drawn, and no row was drawn again.
 
 ``make mutants`` takes the rows of the units in ``MUTANT_UNITS``, and
 ``scripts/mutants.py run --ids "M002 M015"`` takes single rows. Each run
@@ -254,10 +274,13 @@ leaves the row unproved.
 Induction over a few cycles proves a register that is reloaded in every
 cycle. A register that holds its reset value until a later load needs the
 reset state as the start of the proof. Its scripts give the registers their
-reset values as start values, by one simulated reset cycle (``sim -w``) or,
-where black boxes rule out simulation, by ``setattr`` on the registers of
-the fault. A property-directed engine (``abc pdr``) then proves the
-partitions that induction leaves open.
+reset values as start values, by a simulated reset (``sim -w``) or, where
+black boxes rule out simulation, by ``setattr`` on the registers of the
+fault. The simulator writes the state after its last clock edge, so the
+reset is held for two cycles over a run of one, and
+``select -assert-count`` lines stop the script unless the registers of the
+fault start from their reset values. A property-directed engine
+(``abc pdr``) then proves the partitions that induction leaves open.
 
 ``make mutants`` proves every ``proved`` row of its units again, because a
 change elsewhere in the module can break the equivalence without touching
@@ -266,12 +289,10 @@ the proofs of all ``proved`` rows. A row that no test kills and no proof
 covers can be waived as ``equivalent`` with its reason, and at most two
 rows of the table may be waived.
 
-``make ci`` runs ``make mutants`` after the tests for the units in
-``MUTANT_UNITS``, those whose rows are all killed, proved, waived or gone.
-A unit with a surviving row is left out until the row is killed or proved,
-and its rows run with ``make mutants MUTANT_UNITS=<unit>``. The step took
-the following times per unit with ``JOBS=2``, on eight cores shared with
-other work:
+``make ci`` runs ``make mutants`` over every row of the table after the
+tests, and the step ends with the count of each status and the number of
+rows. ``MUTANT_UNITS`` narrows it to some units by hand. The step took the
+following times per unit with ``JOBS=2`` on eight cores:
 
 .. list-table::
    :header-rows: 1
@@ -282,38 +303,38 @@ other work:
      - time
    * - ingress
      - 6 killed
-     - M002 (55 s), M034 (15 s)
-     - 198 s
+     - M002 (21 s), M034 (8 s)
+     - 82 s
    * - buffer
      - 5 killed
-     - M007 (14 s), M037 (5 s)
-     - 39 s
+     - M007 (8 s), M037 (2 s)
+     - 19 s
    * - lookup
-     - 3 killed, M011 waived
-     -
-     - 18 s
+     - 3 killed
+     - M011 (109 s)
+     - 117 s
    * - order and state
      - 3 killed
-     - M016 (17 s), M039 (53 s)
-     - 338 s
+     - M016 (7 s), M039 (27 s)
+     - 173 s
    * - MAC
      - 4 killed
      -
-     - 34 s
+     - 12 s
    * - egress
      - 4 killed
-     - M045 (299 s)
-     - 338 s
+     - M045 (124 s)
+     - 148 s
    * - registers
      - 3 killed
      -
-     - 14 s
+     - 5 s
    * - release
-     - 6 killed, M043 waived
-     -
-     - 725 s
+     - 6 killed
+     - M043 (77 s)
+     - 479 s
 
-Run one unit after the other, the eight units took 1,704 s, 458 s of it in
+Run one unit after the other, the eight units took 1,035 s, 383 s of it in
 the proofs.
 
 Protocol models

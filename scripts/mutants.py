@@ -34,7 +34,7 @@ CONTROL = re.compile(
     r"^\s*((end\s+)?else\s+)?if\s*\(|^\s*case[zx]?\s*\(|^\s*(assign\s+)?" + CONTROL_NAME + r"(\s*\[[^]]*\])?\s*<?=[^=]"
 )
 
-# declarations, and the reset branch, whose faults every test kills at once
+# declarations, and the reset condition, whose negation every test kills at once
 SKIP = re.compile(
     r"^\s*(else\s+)?if\s*\(\s*!\s*rst_n\s*\)|^\s*(`|//|module\b|endmodule\b|input\b|output\b|inout\b|wire\b|reg\b|integer\b|genvar\b"
     r"|localparam\b|parameter\b|function\b|endfunction\b|task\b|endtask\b|generate\b|endgenerate\b"
@@ -433,7 +433,7 @@ def run(args):
                              "equivalent")}
     print("mutants: " + ", ".join(f"{count} {status}" for status, count in counts.items() if count)
           + f" of {len(outcomes)}")
-    # a gone row is reported and left for redrawing, it fails nothing
+    # a gone row is reported and fails nothing
     unkilled = counts["survived"] + counts["build-error"] + counts["timeout"] + counts["not-proved"]
     return 1 if unkilled else 0
 

@@ -4,21 +4,26 @@
 read_verilog -I {gold}/rtl/include {gold}/rtl/lib/cvy_ram_tp.v {gold}/rtl/egr/cvy_egr_pack.v {gold}/rtl/egr/cvy_egr_eth_fifo.v {gold}/rtl/egr/cvy_egr_eth_late_fifo.v {gold}/rtl/egr/cvy_egr_eth_queue.v {gold}/rtl/egr/cvy_egr_eth_fetch.v {gold}/rtl/egr/cvy_egr_eth_prep.v {gold}/rtl/egr/cvy_egr_eth_chunk.v {gold}/rtl/egr/cvy_egr_eth_align.v {gold}/rtl/egr/cvy_egr_eth_out.v {gold}/rtl/egr/cvy_egr_eth_dec.v {gold}/rtl/egr/cvy_egr_eth.v
 hierarchy -check -top cvy_egr_eth
 prep -top cvy_egr_eth
-sim -clock clk -resetn rst_n -rstlen 1 -n 1 -w
+# sim writes the state after its last clock, so the reset must outlast it
+sim -clock clk -resetn rst_n -rstlen 2 -n 1 -w
 blackbox cvy_egr_eth_queue cvy_egr_eth_align cvy_egr_eth_out
 flatten -noscopeinfo
 memory_map
 opt_clean
+select -assert-count 1 w:u_prep.prep_sent_len a:init=11'b00000000000 %i
+select -assert-count 1 w:u_prep.prep_valid a:init=1'0 %i
 
 [gate]
 read_verilog -I {gold}/rtl/include {gold}/rtl/lib/cvy_ram_tp.v {gold}/rtl/egr/cvy_egr_pack.v {gold}/rtl/egr/cvy_egr_eth_fifo.v {gold}/rtl/egr/cvy_egr_eth_late_fifo.v {gold}/rtl/egr/cvy_egr_eth_queue.v {gold}/rtl/egr/cvy_egr_eth_fetch.v {gate}/rtl/egr/cvy_egr_eth_prep.v {gold}/rtl/egr/cvy_egr_eth_chunk.v {gold}/rtl/egr/cvy_egr_eth_align.v {gold}/rtl/egr/cvy_egr_eth_out.v {gold}/rtl/egr/cvy_egr_eth_dec.v {gold}/rtl/egr/cvy_egr_eth.v
 hierarchy -check -top cvy_egr_eth
 prep -top cvy_egr_eth
-sim -clock clk -resetn rst_n -rstlen 1 -n 1 -w
+sim -clock clk -resetn rst_n -rstlen 2 -n 1 -w
 blackbox cvy_egr_eth_queue cvy_egr_eth_align cvy_egr_eth_out
 flatten -noscopeinfo
 memory_map
 opt_clean
+select -assert-count 1 w:u_prep.prep_sent_len a:init=11'b11111111111 %i
+select -assert-count 1 w:u_prep.prep_valid a:init=1'0 %i
 
 # prep_sent_len and the cost pipeline up to the cost queue's RAM, with the
 # valid bits that guard them
