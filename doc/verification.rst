@@ -276,10 +276,10 @@ cycle. A register that holds its reset value until a later load needs the
 reset state as the start of the proof. Its scripts give the registers their
 reset values as start values, by a simulated reset (``sim -w``) or, where
 black boxes rule out simulation, by ``setattr`` on the registers of the
-fault. The simulator writes the state after its last clock edge, so the
-reset is held for two cycles over a run of one, and
-``select -assert-count`` lines stop the script unless the registers of the
-fault start from their reset values. A property-directed engine
+fault. Where the reset is simulated, it is held for two cycles over a run
+of one, because the simulator writes the state after its last clock edge,
+and ``select -assert-count`` lines stop the script unless the registers of
+the fault start from their reset values. A property-directed engine
 (``abc pdr``) then proves the partitions that induction leaves open.
 
 ``make mutants`` proves every ``proved`` row of its units again, because a
